@@ -1,0 +1,4 @@
+gfh_cmac.sv
+gfh_dl_beamformer.sv
+gfh_ul_combiner.sv
+gfh_weight_store.sv

@@ -1,0 +1,2 @@
+gfh_ingress.sv
+gfh_bfp_decomp.sv

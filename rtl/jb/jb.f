@@ -1,0 +1,1 @@
+gfh_dl_jb.sv

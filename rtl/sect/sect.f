@@ -1,0 +1,1 @@
+gfh_sect_table.sv

@@ -1,0 +1,1 @@
+gfh_time_base.sv

@@ -1,0 +1,1 @@
+gfh_top.sv

@@ -1,0 +1,1 @@
+gfh_tx_sched.sv

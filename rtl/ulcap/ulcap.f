@@ -1,0 +1,1 @@
+gfh_ul_capture.sv
