@@ -316,6 +316,16 @@ package gfh_pkg;
     logic [FRAME_LEN_W-1:0] length;  // frame bytes without FCS
   } ul_grant_t;
 
+  // UL section of one symbol, queued per stream in the transmit scheduler
+  typedef struct packed {
+    sym_idx_t sym_idx;
+    logic [SECT_ID_W-1:0] section_id;
+    logic [PRB_W-1:0] start_prb;
+    logic [NPRB_W-1:0] num_prb;
+    logic [WIDTH_W-1:0] width;
+    time_t deadline;
+  } ul_desc_t;
+
   // REGISTER MAP, APB BYTE ADDRESSES (18 BITS)
   localparam int unsigned APB_ADDR_W = 18;
   localparam logic [17:0] A_BEAM_DL = 18'h00000;  // c << 15 | id << 5 | ant << 2
@@ -404,6 +414,8 @@ package gfh_pkg;
   localparam int unsigned C_TX_RESET_LOSS = 19;
   localparam int unsigned C_DL_REJ_RANGE = 20;  // PRB range past the carrier or width mismatch
   localparam int unsigned C_UL_REJ_RANGE = 21;
+  localparam int unsigned C_UL_CPLANE_DROP = 22;  // UL section table record queue full
+  localparam int unsigned C_UL_SYM_DISCARD = 23;  // UL carrier-symbols received and not captured
   localparam int unsigned NGLOBAL_CNT = 32;
   // Per DL stream s: base + 8 * s + offset
   localparam int unsigned C_DL_STREAM = 32;
@@ -431,8 +443,40 @@ package gfh_pkg;
   localparam int unsigned JB_RD_LAT = 3;  // jitter buffer word and valid bits
   localparam int unsigned WS_RD_LAT = 3;  // weight store row
   localparam int unsigned CAPBUF_RD_LAT = 2;  // capture buffer word, from the accepted request
+  localparam int unsigned CMAC_LAT = 4;  // multiply-accumulate cell, operands to partial sum
   localparam int unsigned BF_LAT = 8;  // beamformer, i_valid to o_valid
-  localparam int unsigned COMB_LAT = 8;  // combiner, second beat to o_valid
-  localparam int unsigned COMP_LAT = 4;  // compressor, i_last to first word
+  localparam int unsigned COMB_LAT = 9;  // combiner, second beat to o_valid
+  localparam int unsigned COMP_LAT = 3;  // compressor, i_last to first word
+
+  // TIME BASE AND REGISTER FIELDS
+  localparam int unsigned PPS_SYNC_LAT = 15;  // first edge sampling PPS high to the load edge
+  localparam int unsigned STEP_TOL = 4;  // cycles of PPS disagreement that are not a step
+
+  localparam int unsigned CAR_PRB_LSB = 0;  // CAR_CFG[c]
+  localparam int unsigned CAR_LAYERS_LSB = 10;
+  localparam int unsigned CAR_LAYERS_W = 3;
+  localparam int unsigned CAR_ANT_LSB = 16;
+  localparam int unsigned CAR_ANT_W = 4;
+  localparam int unsigned CAR_MANT_LSB = 24;
+  localparam logic [31:0] CAR_CFG_RESET = 32'h0908_1000;  // prb 0, layers 4, ant 8, mant 9
+  localparam int unsigned ETH_TYPE_LSB = 0;  // ETH_TYPE
+  localparam int unsigned ETH_VLAN_EN_BIT = 31;
+  localparam int unsigned ETH_MTU_LSB = 0;  // ETH_MTU
+  localparam int unsigned ETH_TCI_LSB = 16;
+  localparam int unsigned MTU_STD = 1500;
+  localparam int unsigned MTU_JUMBO = 9000;
+  localparam int unsigned STATUS_REASON_LSB = 0;  // STATUS
+  localparam int unsigned STATUS_LOCKED_BIT = 8;
+  localparam int unsigned STATUS_DL_PENDING_BIT = 9;
+  localparam int unsigned STATUS_UL_PENDING_BIT = 10;
+  localparam int unsigned COMMIT_SLOT_LSB = 0;  // BEAM_COMMIT, UL_BEAM_COMMIT
+  localparam int unsigned COMMIT_PENDING_BIT = 31;
+  localparam int unsigned TIME_POS_SYM_LSB = 0;  // TIME_POS
+  localparam int unsigned TIME_POS_SLOT_BIT = 12;
+  localparam int unsigned TIME_POS_SUBFRAME_LSB = 16;
+  localparam int unsigned TIME_POS_FRAME_LSB = 24;
+  localparam int unsigned BEAM_ANT_LSB = 2;  // weight window address
+  localparam int unsigned BEAM_ID_LSB = 5;
+  localparam int unsigned BEAM_CAR_BIT = 15;
 
 endpackage

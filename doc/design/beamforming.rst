@@ -1,0 +1,170 @@
+Beamforming units
+=================
+
+The downlink beamformer and the uplink combiner are both systolic chains of one complex
+multiply-accumulate cell, ``gfh_cmac``. The cell computes R = Ar·Wr − Ai·Wi + Cr and
+I = Ar·Wi + Ai·Wr + Ci, the inner-product step of the word-serial systolic FFT in "Report on the NASA
+FFT Project" (Boriakoff and Chen, section 3.3). Only its dataflow is kept. Samples and weights are
+16-bit two's complement (Q1.15), products are exact, and the partial sum C is carried at 36 bits
+(``ACC_W``) from cell to cell. Both chains round once, at the end.
+
+Each direction also has a ``gfh_weight_store`` holding the beam weights with an active and a shadow
+copy of every row.
+
+Multiply-accumulate cell
+------------------------
+
+The cell has four register stages and no valid or reset. A 16 × 16 multiply takes about 1.5 ns at the
+slow corner against the 1.628 ns period. We therefore split the weight into a signed high byte and an
+unsigned low byte and register the two shorter partial products first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+     - Width
+   * - 1
+     - eight partial products, sample × low byte and sample × high byte for each of the four products
+     - 25 and 24 bits
+   * - 2
+     - each product finished by one add, (high << 8) + low
+     - 32 bits
+   * - 3
+     - Ar·Wr − Ai·Wi and Ar·Wi + Ai·Wr
+     - 33 bits
+   * - 4
+     - add the incoming partial sum C
+     - 36 bits
+
+Stages 2 to 4 each hold one add of 32 to 36 bits. C is added in the last stage and must arrive
+``CMAC_LAT`` − 1 = 3 cycles after the operands. A chain of cells then needs a skew of one cycle per stage
+between neighbours, which both units build in front of the chain.
+
+36 bits hold eight full-scale products (two beats of four lanes) plus the rounding bias, and no
+partial sum can wrap. An elaboration check enforces this against ``ACC_W``.
+
+Downlink beamformer
+-------------------
+
+``gfh_dl_beamformer`` has four stages, one per layer, with four cells each, one per antenna lane of the
+radio beat. Stage l multiplies layer l's sample, broadcast to its four cells, by the layer's weights for
+the four antennas of the beat, and adds the partial sums of stage l − 1. The caller presents all four
+layers aligned in one cycle, and layer l is delayed l cycles inside the unit.
+
+Stage 0 starts from the rounding bias 2^14 in place of a zero partial sum. The output stage then only
+takes bits [30:15] of the sum and saturates when bits [35:30] are not all equal:
+
+  y[a] = sat16((Σ_l x_l × w_l[a] + 2^14) >> 15), for I and Q.
+
+The unit never stalls and carries ``i_user`` alongside the data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``i_x[l]``
+     - sample of layer l for this beat, I in bits [15:0]
+   * - ``i_w[l][k]``
+     - weight of layer l for lane k of this beat
+   * - ``i_user``
+     - sideband, returned unchanged on ``o_user``
+   * - ``o_y[k]``
+     - output RE of lane k, ``BF_LAT`` = 8 cycles after ``i_valid``
+
+The latency is the skew of the last layer (3), the cell (4) and the output stage (1).
+
+Uplink combiner
+---------------
+
+``gfh_ul_combiner`` arranges the same cells the other way: four stages over the four antennas of a beat,
+each with one cell per layer. Stage k takes antenna lane k, broadcast to its four cells, with the
+weights ``i_w[k][l]`` of that antenna for each layer.
+
+A subcarrier arrives as two beats, antennas 0 to 3 with ``i_first`` set and then antennas 4 to 7 on the
+next valid beat, with any number of idle cycles between them. The chain output of the first beat is
+held per layer and added to that of the second beat before the single rounding. Only the first beat
+carries the bias 2^14, so the bias is added once per subcarrier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Output
+     - ``o_y[l]`` for the four layers, once per subcarrier
+   * - ``o_user``
+     - ``i_user`` of the second beat
+   * - Latency
+     - ``COMB_LAT`` = 9 cycles from the second beat: skew 3, cell 4, pair sum 1, rounding 1
+
+Assertions check that first and second beats alternate.
+
+Weight store
+------------
+
+One instance serves each direction. The logical RAM is 4,096 rows of 256 bits, addressed
+{carrier, copy, beam}, in one ``gfh_ram_sp`` instance. Antenna a of a row is at bits [32a+31:32a], I in
+the low half. Each of the 2,048 entries (carrier, beam) has three flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Meaning
+   * - select
+     - the copy that consumers read
+   * - dirty
+     - the other copy holds writes not yet committed
+   * - committed
+     - the selected copy has been committed at least once
+
+Consumer reads (play-out or capture) choose the copy and sample the committed bit in the request
+cycle, read the RAM in the next cycle and register the row, or zeros while the entry is not committed,
+in the third. ``o_rd_row`` is valid ``WS_RD_LAT`` = 3 cycles after ``i_rd_req``, and a read can be
+issued every cycle.
+
+APB accesses run as a read-modify-write, because the macros have no write mask:
+
+- A write to a clean entry reads the selected copy, or uses zeros if the entry was never committed,
+  replaces the antenna word, writes the row to the other copy and sets dirty.
+- A write to a dirty entry reads and writes the shadow copy.
+- A read returns the word from the shadow copy of a dirty entry, else from the selected copy, else
+  zeros.
+
+The CSR holds ``i_apb_req`` and its fields until ``o_apb_ack`` and drops it in the next cycle.
+Consumer reads own the RAM port in the cycle after their request, and the APB access uses only cycles
+left free, so it never delays a consumer read.
+
+Commit and boundary
+~~~~~~~~~~~~~~~~~~~
+
+``i_commit_req`` with slot t sets the pending flag (``o_commit_pending``). At each ``i_boundary`` with
+slot s, a pending commit is applied when slot_sub(s, t) < 2,560. All dirty entries then flip select, set
+committed and clear dirty in that one cycle, and ``o_late_evt`` pulses in the next cycle if s ≠ t. A
+target passed by a late write or a time step therefore applies at the next boundary, late.
+
+Note the following about the boundary cycle:
+
+- A commit request in the same cycle as a boundary is not yet pending, so the next boundary judges it.
+- A consumer read requested in the boundary cycle still sees the old selection. Play-out issues its
+  first weight read of a slot seven cycles after the boundary pulse.
+- The CSR refuses weight writes and a second commit while a commit is pending. Assertions check this,
+  so a flip never meets a shadow write in progress.
+
+Verification status
+-------------------
+
+During design the units were checked by short simulations that are not kept in the repository:
+
+- the beamformer and the combiner against plain integer reference code, with random and full-scale
+  operands and idle cycles between beats,
+- the weight store against a behavioural model of the copy rules, with random writes, reads, commits
+  and boundaries while consumer reads run,
+- the weight store together with play-out, where symbols before the first commit played zeros and each
+  later slot played the set committed for it.
+
+All matched. The unit testbenches of the beamformer and the combiner in ``dv/unit`` pass against the
+C model. The weight store is covered by the top-level tests only. None of these units has been
+synthesized against the slow corner yet, and their timing rests on the one-add-per-stage structure.

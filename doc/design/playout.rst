@@ -1,0 +1,163 @@
+Play-out scheduler
+==================
+
+``gfh_playout`` owns the downlink timeline. It decides which symbol the jitter buffer head holds and
+when it starts, reads each PRB's section entries, ring words and weight rows one PRB ahead, feeds the
+beamformer at one beat per cycle and puts the result into an output FIFO in front of the radio TX port.
+It has three parts:
+
+- ``gfh_playout_timeline`` keeps the head symbol, its start time, rebases after lock and time steps,
+  counts passed-over symbols and checks deadlines.
+- ``gfh_playout_fetch`` issues PRBs against FIFO credit and forms the beamformer beats.
+- ``gfh_playout_fifo`` is the output FIFO, 64 beats in a ``gfh_ram_1r1w`` with a three-entry flop skid
+  buffer that drives the port.
+
+The beamformer sits outside, between the fetch and the FIFO.
+
+Symbol timeline
+---------------
+
+The head is held as slot, symbol in slot, symbol index and air time. Symbol m starts once "now" reaches
+air(m) − playout. We compare now + playout with air(m) instead, so the per-symbol work is only the air
+time of the next symbol, air(m) + 21,920 (or 22,240 after symbol 0), reduced modulo the period. The
+compare is pipelined over two cycles.
+
+A symbol starts only when the jitter buffer reports the same head (``i_head_sym``) and the deadline
+queue has room. At the start:
+
+- the carrier configurations for the symbol's slot are taken once from ``car_cfg_for_slot`` and held
+  for the whole symbol,
+- ``o_ws_boundary`` pulses with the slot if this is symbol 0,
+- a symbol whose two carriers are both disabled sends nothing and is released at once.
+
+The fetch reports when the last ring word of the symbol has been read. The timeline then pulses
+``o_release``, moves the head on by one and remembers that position as the symbol after the last one
+played. ``o_cons_slot`` follows the head's slot.
+
+Rebase
+~~~~~~
+
+After lock, and after each time step once the symbol in progress has completed, the head is rebased:
+
+1. The air time of the symbol containing now is built in three cycles as (slot × 75) << 12, which is
+   slot × 307,200, plus the symbol offset.
+2. The head steps forward one symbol at a time, about five cycles a step, until its play-out start is
+   still ahead of now. A play-out setting of 30 µs needs one or two steps.
+3. If the result is one of the last 6 symbols played, the head goes to the symbol after the last one
+   played instead, so a small backward step waits and nothing is played twice. A backward step of more
+   than 6 symbols plays the older symbols again.
+4. If the new head is ahead of the old one, the symbols in between are passed over. We walk them from
+   the old head and, for each symbol in the two slots the section table holds (``o_cons_slot`` and the
+   next), request the allocation counts of both carriers on the ``ls`` port. The counts of enabled
+   layers are added to ``MISSING`` of their streams. The walk stops at the new head or past those two
+   slots, so it never takes more than 28 symbols.
+5. ``o_rebase`` pulses with the new head, and ``o_cons_slot`` moves to its slot only now, after the
+   counts have returned.
+
+A step that arrives during a rebase is handled by a second rebase right after the first.
+
+Deadlines
+~~~~~~~~~
+
+Each started symbol enters a four-entry queue with its deadline, air(m) − 3,072, and the number of
+packets still open. A packet end (``tlast`` taken by the PHY) closes one packet of the oldest entry.
+When now reaches the deadline of the oldest entry, each packet still open is counted in ``UNDERRUN``
+and ``IRQ_UNDERRUN`` pulses. Later entries are checked when they become the oldest, since their
+deadlines are never earlier. A forward time step can move now past the deadline of the symbol in
+progress, which is then counted.
+
+PRB read-ahead
+--------------
+
+A PRB is issued when the FIFO has room for all its 24 beats, counting beats already in flight, and at
+least 24 cycles after the previous PRB. Nothing behind the issue point ever waits, and neighbouring PRBs
+never meet on a read port or a register. The phases, in cycles after the lookup request, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Action
+   * - 0
+     - section lookup of the 4 layers (``SECT_LK_LAT`` = 4)
+   * - 4
+     - entries registered
+   * - 5 to 8
+     - weight row requests for layers 0 to 3 (``WS_RD_LAT`` = 3)
+   * - 8 to 11
+     - weight rows registered
+   * - 9
+     - ring word 0 request (``JB_RD_LAT`` = 3)
+   * - 12
+     - word 0 and the valid bits registered, rows moved to the beat registers, PRB counted
+   * - 13 to 36
+     - beats 0 to 23 formed, one per cycle
+   * - 17, 25
+     - ring words 1 and 2 requested by the beat stage, each one word ahead
+
+Beat b of a PRB is subcarrier b / 2, antennas 0 to 3 on even beats and 4 to 7 on odd ones. Its layer
+inputs come from RE (b / 2) mod 4 of the current ring word, and its weights from the matching half of
+each layer's row.
+
+The valid bits returned with word 0 decide the whole PRB for each layer. A layer plays its samples when
+it is enabled, allocated and valid, and zero otherwise. An allocated PRB that is not valid counts one
+``MISSING`` and a valid PRB that is not allocated counts one ``UNSCHEDULED``, both per stream and once
+per PRB. Disabled layers are neither played nor counted.
+
+The beamformer sideband carries ``tuser`` and ``tlast``: symbol number in [7:4], antenna of lane 0
+(0 or 4) in [3:1], carrier in [0], and ``tlast`` on beat 23 of the last PRB of each carrier.
+
+Output FIFO and credit
+~~~~~~~~~~~~~~~~~~~~~~
+
+A credit counter adds 24 at each PRB issue and subtracts one for each beat the PHY takes. A PRB is
+issued only while it is at most 40, so the 64-entry RAM never overflows. A PRB holds its credit from
+its issue until its last beat leaves the port 48 cycles later. With ``tready`` high at most 26 beats
+are held when the next PRB is due, so the limit never slows play-out.
+
+The RAM fetch decision does not look at ``tready``, which keeps the port input off the RAM enable. A
+word is fetched while at most two are held or on their way, so the third skid entry always has room.
+The skid entries are reset, so ``tdata``, ``tuser`` and ``tlast`` are known from reset on.
+
+Hazards
+-------
+
+- The release comes when the last ring word of a symbol has been read, while up to 64 of its beats can
+  still be on their way to the port (18 cycles before the last beat with ``tready`` high). The ring slot
+  is therefore free slightly before the packet has ended.
+- The first weight read of a slot goes out seven cycles after ``o_ws_boundary``, so it sees a commit
+  applied at that boundary.
+- The head may change in the jitter buffer a few cycles after ``o_release`` or ``o_rebase``. Play-out
+  waits for ``i_head_sym`` to match, so no ring read goes to the old head.
+- A configuration change is taken per symbol at its start, so a symbol never mixes two configurations.
+
+Measured figures
+----------------
+
+Measured in a simulation of ``gfh_playout`` with the real beamformer and behavioural section table,
+jitter buffer and weight store (a run with the real weight store gave the same figures). The setting is
+playout = 30 µs, both carriers at 273 PRBs and 4 layers, across the frame-ID wrap. These benches are not
+kept in the repository, and the top-level figures come from the 40-slot run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Cycles
+   * - Play-out start to first section lookup
+     - 7
+   * - First lookup to first beat at the port
+     - 25
+   * - Play-out start to last beat of both carriers (13,104 beats), ``tready`` high
+     - 13,135 of the 15,360 to the deadline
+   * - The same with ``tready`` low at random 3% of cycles
+     - at most 13,567
+   * - Release to last beat at the port, ``tready`` high
+     - 18
+
+With ``tready`` held low for 5,000 to 70,000 cycles, every packet that ended after its deadline, and
+only those, was counted in ``UNDERRUN``, and play-out caught up in the following symbols. Forward time
+steps of 5,000 cycles to 20,000,000 cycles counted exactly the allocated PRBs of the passed-over
+symbols in the table's slots. Backward steps of 5,000 to 100,000 cycles (up to 4.6 symbols) waited
+without replaying, and one of 300,000 cycles played again from the first symbol still ahead. Synthesis
+against the slow corner has not been run yet.
