@@ -1,1 +1,2 @@
+gfh_const_mult.sv
 gfh_time_base.sv
