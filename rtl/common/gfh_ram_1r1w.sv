@@ -30,11 +30,17 @@ module gfh_ram_1r1w #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The wrapper has no reset, so the checks start after the first edge, when the
+  // caller's reset has cleared its random power-up state.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge i_clk) armed <= 1'b1;
+
   a_waddr_range :
-  assert property (@(posedge i_clk) i_we |-> (int'(i_waddr) < DEPTH))
+  assert property (@(posedge i_clk) armed && i_we |-> (int'(i_waddr) < DEPTH))
   else $error("gfh_ram_1r1w: write address %0d past depth %0d", i_waddr, DEPTH);
   a_raddr_range :
-  assert property (@(posedge i_clk) i_re |-> (int'(i_raddr) < DEPTH))
+  assert property (@(posedge i_clk) armed && i_re |-> (int'(i_raddr) < DEPTH))
   else $error("gfh_ram_1r1w: read address %0d past depth %0d", i_raddr, DEPTH);
 `endif
 

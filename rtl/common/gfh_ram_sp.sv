@@ -27,8 +27,14 @@ module gfh_ram_sp #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The wrapper has no reset, so the checks start after the first edge, when the
+  // caller's reset has cleared its random power-up state.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge i_clk) armed <= 1'b1;
+
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH))
+  assert property (@(posedge i_clk) armed && i_en |-> (int'(i_addr) < DEPTH))
   else $error("gfh_ram_sp: address %0d past depth %0d", i_addr, DEPTH);
 `endif
 

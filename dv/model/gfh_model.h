@@ -1,0 +1,291 @@
+#ifndef GFH_MODEL_H
+#define GFH_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* AIR INTERFACE, IN CORE CYCLES */
+#define GFH_PERIOD 1572864000u
+#define GFH_SLOT_CYC 307200u
+#define GFH_SYM0_CYC 22240u
+#define GFH_SYM_CYC 21920u
+#define GFH_DEADLINE_LEAD 3072u
+#define GFH_SLOTS 5120u
+#define GFH_SYMS 71680u
+#define GFH_SYM_PER_SLOT 14
+
+/* SIZES */
+#define GFH_NCARRIER 2
+#define GFH_NLAYER 4
+#define GFH_NANT 8
+#define GFH_NSTREAM 8
+#define GFH_NPRB 273
+#define GFH_NBEAM 1024
+#define GFH_SC 12
+#define GFH_BEATS_PER_PRB 24
+#define GFH_MAX_SECT 64
+#define GFH_RING 6
+#define GFH_PRB_MAX_BYTES 48
+#define GFH_MAX_FRAME 9022
+#define GFH_FRAME_BUF 9216
+#define GFH_ETHERTYPE_DEFAULT 0x88B5
+#define GFH_TPID 0x8100
+
+/* MESSAGE TYPES */
+#define GFH_MSG_DL_C 0
+#define GFH_MSG_UL_C 1
+#define GFH_MSG_DL_U 2
+#define GFH_MSG_UL_U 3
+
+/* DIRECTIONS */
+#define GFH_DL 0
+#define GFH_UL 1
+
+/* RECEIVED FRAME OUTCOMES */
+#define GFH_RX_ACCEPT 0
+#define GFH_RX_ING_DROP 1
+#define GFH_RX_NOT_FOR_US 2
+#define GFH_RX_MALFORMED 3
+#define GFH_RX_MALFORMED_STREAM 4
+
+/* SECTION OUTCOMES */
+#define GFH_SECT_ACCEPT 0
+#define GFH_SECT_REJ_SLOT 1
+#define GFH_SECT_REJ_LATE 2
+#define GFH_SECT_REJ_RANGE 3
+#define GFH_SECT_REJ_OVERLAP 4
+#define GFH_SECT_REJ_FULL 5
+
+/* U-PLANE PRB OUTCOMES */
+#define GFH_UP_KEPT 0
+#define GFH_UP_EARLY 1
+#define GFH_UP_LATE 2
+#define GFH_UP_DUPLICATE 3
+
+/* BOUNDARY OUTCOMES */
+#define GFH_COMMIT_NONE 0
+#define GFH_COMMIT_APPLIED 1
+#define GFH_COMMIT_LATE 2
+
+/* COUNTER INDICES, AS IN THE REGISTER MAP */
+#define GFH_C_ING_DROP 0
+#define GFH_C_MAC_ERROR 1
+#define GFH_C_NOT_FOR_US 2
+#define GFH_C_CPLANE_DROP 3
+#define GFH_C_UNDERRUN 4
+#define GFH_C_TIME_STEP 5
+#define GFH_C_STEP_DISCARD 6
+#define GFH_C_MALFORMED 7
+#define GFH_C_DL_REJ_SLOT 8
+#define GFH_C_DL_REJ_LATE 9
+#define GFH_C_DL_REJ_OVERLAP 10
+#define GFH_C_DL_REJ_FULL 11
+#define GFH_C_UL_REJ_SLOT 12
+#define GFH_C_UL_REJ_LATE 13
+#define GFH_C_UL_REJ_OVERLAP 14
+#define GFH_C_UL_REJ_FULL 15
+#define GFH_C_RX_FRAMES 16
+#define GFH_C_TX_FRAMES 17
+#define GFH_C_RX_RESET_LOSS 18
+#define GFH_C_TX_RESET_LOSS 19
+#define GFH_C_DL_REJ_RANGE 20
+#define GFH_C_UL_REJ_RANGE 21
+#define GFH_C_UL_CPLANE_DROP 22
+#define GFH_C_UL_SYM_DISCARD 23
+#define GFH_C_DL_STREAM 32
+#define GFH_CD_MALFORMED 0
+#define GFH_CD_SEQ_GAP_C 1
+#define GFH_CD_SEQ_GAP_U 2
+#define GFH_CD_EARLY 3
+#define GFH_CD_LATE 4
+#define GFH_CD_DUPLICATE 5
+#define GFH_CD_MISSING 6
+#define GFH_CD_UNSCHEDULED 7
+#define GFH_C_UL_STREAM 96
+#define GFH_CU_MALFORMED 0
+#define GFH_CU_SEQ_GAP_C 1
+#define GFH_CU_TX_DROP_GRANT 2
+#define GFH_CU_TX_DROP_RELEASE 3
+#define GFH_NCNT 128
+
+/*
+ * An RE is one 32-bit word with I in bits 15:0 and Q in bits 31:16, both
+ * two's complement Q1.15, as on the radio ports and in weight rows.
+ */
+typedef uint32_t gfh_re_t;
+
+/* Message header fields, one per header field of the framing. */
+typedef struct {
+  unsigned version;
+  unsigned msg_type;
+  unsigned stream_rsvd;
+  unsigned carrier;
+  unsigned layer;
+  unsigned seq_id;
+  unsigned frame;
+  unsigned subframe;
+  unsigned slot;
+  unsigned start_sym;
+  unsigned num_sym;
+  unsigned section_rsvd;
+  unsigned section_id;
+  unsigned start_prb;
+  unsigned num_prb;
+  unsigned width;
+  unsigned rsvd;
+  unsigned beam_rsvd;
+  unsigned beam_id;
+} gfh_hdr_t;
+
+/* Ethernet addressing used to build frames. */
+typedef struct {
+  uint64_t dst_mac;
+  uint64_t src_mac;
+  int vlan_en;
+  unsigned vlan_tci;
+  unsigned ethertype;
+} gfh_eth_t;
+
+/* TIME: all values in [0, P) cycles, symbol indices in [0, 71680) */
+uint32_t gfh_ns_to_cycles(uint32_t ns);
+uint32_t gfh_time_add(uint32_t a, uint32_t b);
+uint32_t gfh_time_sub(uint32_t a, uint32_t b);
+int32_t gfh_time_diff(uint32_t a, uint32_t b); /* a - b folded into [-P/2, P/2) */
+uint32_t gfh_sym_add(uint32_t a, uint32_t b);
+uint32_t gfh_sym_sub(uint32_t a, uint32_t b);
+uint32_t gfh_slot_add(uint32_t a, uint32_t b);
+uint32_t gfh_slot_sub(uint32_t a, uint32_t b);
+uint32_t gfh_sym_offset(unsigned sym);
+uint32_t gfh_air_time(uint32_t sym_idx);
+/* Position at a PPS edge whose time of day is (sec, ns): frame (sec * 100) mod 256, plus ns */
+uint32_t gfh_tod_pos(uint64_t sec, uint32_t ns);
+
+/* FRAMING */
+int gfh_prb_bytes(int width);
+int gfh_prbs_per_packet(int jumbo, int width);
+void gfh_hdr_pack(const gfh_hdr_t *hdr, uint8_t bytes[16]);
+void gfh_hdr_unpack(const uint8_t bytes[16], gfh_hdr_t *hdr);
+
+/* Builds a frame and pads it to 60 bytes. Returns its length, or -1 if it would not fit the buffer. */
+int gfh_frame_encode(const gfh_eth_t *eth, const gfh_hdr_t *hdr, const uint8_t *payload,
+                     int payload_len, uint8_t *frame, int frame_size);
+
+/*
+ * Finds the Ethertype after an optional tag and the message header. Returns the offset of the
+ * message header, -1 if the frame is too short to hold the header, and sets *ethertype.
+ */
+int gfh_frame_locate(const uint8_t *frame, int len, unsigned *ethertype);
+
+/* BFP: one PRB of 12 REs. compress returns the bytes written (1 + 3w, or 48 at w = 16). */
+int gfh_compress_prb(int width, const gfh_re_t re[GFH_SC], uint8_t *out);
+/* decompress returns 1 when the exponent exceeds 16 - w (samples saturate), else 0 */
+int gfh_decompress_prb(int width, const uint8_t *in, gfh_re_t re[GFH_SC]);
+
+/* ARITHMETIC */
+/* y[lane] from x[layer] and w[layer * 4 + lane] */
+void gfh_beamform(const gfh_re_t x[GFH_NLAYER], const gfh_re_t w[GFH_NLAYER * 4], gfh_re_t y[4]);
+/* z[layer] from x[ant] and w[layer * 8 + ant] */
+void gfh_combine(const gfh_re_t x[GFH_NANT], const gfh_re_t w[GFH_NLAYER * GFH_NANT],
+                 gfh_re_t z[GFH_NLAYER]);
+
+/* TRANSACTION-LEVEL MODEL */
+typedef struct gfh_model gfh_model_t;
+
+gfh_model_t *gfh_model_new(void);
+void gfh_model_free(gfh_model_t *m);
+/* Core-domain reset: configuration, time, tables, buffers, weights and counters. */
+void gfh_model_reset(gfh_model_t *m);
+/* Set when the time base locks, cleared when it unlocks. */
+void gfh_model_set_locked(gfh_model_t *m, int locked);
+/*
+ * CAR_CFG of one carrier. eff_slot < 0 applies at once, otherwise slots from eff_slot on use the
+ * new value and earlier ones the previous value.
+ */
+void gfh_model_cfg_carrier(gfh_model_t *m, int carrier, int prb, int layers, int width,
+                           int eff_slot);
+void gfh_model_cfg_windows(gfh_model_t *m, uint32_t dl_open_ns, uint32_t dl_close_ns,
+                           uint32_t dl_playout_ns, uint32_t ul_open_ns, uint32_t ul_close_ns,
+                           uint32_t ul_txwin_ns, uint32_t ul_guard_ns);
+void gfh_model_cfg_eth(gfh_model_t *m, unsigned ethertype, int vlan_en, unsigned vlan_tci,
+                       int jumbo, uint64_t dst_mac, uint64_t src_mac);
+/* Moves the consumer of a direction's section table to a slot. Play-out and capture also do it. */
+void gfh_model_cons_slot(gfh_model_t *m, int dir, uint32_t slot);
+
+/* BEAM WEIGHTS. write and commit return 1 when refused because a commit is pending. */
+int gfh_model_weight_write(gfh_model_t *m, int dir, int carrier, int beam, int ant, uint32_t value);
+uint32_t gfh_model_weight_read(gfh_model_t *m, int dir, int carrier, int beam, int ant);
+int gfh_model_weight_commit(gfh_model_t *m, int dir, uint32_t slot);
+int gfh_model_commit_pending(gfh_model_t *m, int dir);
+/* The consumer's boundary into a slot. Returns GFH_COMMIT_NONE, _APPLIED or _LATE. */
+int gfh_model_boundary(gfh_model_t *m, int dir, uint32_t slot);
+/* Row the consumer reads: the selected copy, zeros if never committed. */
+void gfh_model_weight_row(gfh_model_t *m, int dir, int carrier, int beam, gfh_re_t row[GFH_NANT]);
+
+/* RECEIVED MESSAGES */
+/* A whole good MAC frame committed at time arrival. Returns a GFH_RX_ outcome. */
+int gfh_model_rx_frame(gfh_model_t *m, const uint8_t *frame, int len, uint32_t arrival);
+/* A section checked by a section table. Returns a GFH_SECT_ outcome. */
+int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, int start_sym,
+                          int num_sym, int section_id, int start_prb, int num_prb, int width,
+                          int beam, uint32_t arrival);
+/* One decompressed DL U-plane PRB. Returns a GFH_UP_ outcome. */
+int gfh_model_uplane_prb(gfh_model_t *m, int stream, uint32_t sym_idx, int prb, uint32_t arrival,
+                         const gfh_re_t re[GFH_SC]);
+/* A PRB held by the ring: returns 1 and its REs if kept for that symbol, else 0. */
+int gfh_model_jb_read(gfh_model_t *m, int stream, uint32_t sym_idx, int prb, gfh_re_t re[GFH_SC]);
+
+/* DOWNLINK PLAY-OUT */
+/*
+ * Sets the play-out head. A forward move counts the allocated PRBs of the symbols passed over as
+ * missing, where their slot is still in the table. Ring slots outside [head, head + 5] are emptied.
+ */
+void gfh_model_dl_rebase(gfh_model_t *m, uint32_t sym_idx);
+/* Head symbol, or -1 before the first rebase. */
+int gfh_model_dl_head(gfh_model_t *m);
+/*
+ * Play-out start of a symbol: builds the expected radio TX packets of both carriers and counts
+ * missing and unscheduled PRBs. The DL boundary is not applied here. Returns the beats of the symbol.
+ */
+int gfh_model_dl_play(gfh_model_t *m, uint32_t sym_idx);
+/* Play-out of the head symbol complete: its ring slot is freed and the head advances. */
+void gfh_model_dl_done(gfh_model_t *m, uint32_t sym_idx);
+/* Beats of a played carrier-symbol, 0 if none. */
+int gfh_model_dl_beats(gfh_model_t *m, int carrier, uint32_t sym_idx);
+/* One expected radio TX beat. Returns 0 if the carrier-symbol was not played (or is too old). */
+int gfh_model_dl_beat(gfh_model_t *m, int carrier, uint32_t sym_idx, int beat, gfh_re_t data[4],
+                      unsigned *tuser, int *tlast);
+
+/* UPLINK */
+/*
+ * One radio RX beat of carrier-symbol (carrier, sym_idx), beat = 24 * prb + 2 * subcarrier + half.
+ * The first beat of a carrier-symbol starts its capture and turns its UL sections into packets.
+ * The UL boundary is not applied here.
+ */
+void gfh_model_ul_rx_beat(gfh_model_t *m, int carrier, uint32_t sym_idx, int beat,
+                          const gfh_re_t data[4]);
+/* Packets queued for a stream since reset. */
+int gfh_model_ul_packets(gfh_model_t *m, int stream);
+/* Returns -1 for no such packet, 1 if it was flushed, else 0. */
+int gfh_model_ul_packet_info(gfh_model_t *m, int stream, int index, uint32_t *sym_idx,
+                             int *section_id, int *start_prb, int *num_prb, int *width,
+                             uint32_t *deadline);
+/* Expected egress frame with a given sequence ID. Returns its length, -1 if not all PRBs captured. */
+int gfh_model_ul_packet_frame(gfh_model_t *m, int stream, int index, int seq_id, uint8_t *frame,
+                              int frame_size);
+/* Index of the packet with these header fields, or -1. */
+int gfh_model_ul_find(gfh_model_t *m, int stream, uint32_t sym_idx, int section_id, int start_prb);
+/* Marks every packet queued so far as flushed by a time step. */
+void gfh_model_ul_flush(gfh_model_t *m);
+
+/* COUNTERS: the model predicts those for which known returns 1 */
+int gfh_model_counter_known(int index);
+uint32_t gfh_model_counter(gfh_model_t *m, int index);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,390 @@
+import ctypes
+import sys
+import tempfile
+
+import numpy as np
+
+from numerics import as_ptr, build_model, np_compress, pack_re, unpack_re
+
+U32 = ctypes.c_uint32
+U8 = ctypes.c_uint8
+INT = ctypes.c_int
+PTR = ctypes.c_void_p
+
+DL, UL = 0, 1
+RX_ACCEPT, RX_ING_DROP, RX_NOT_FOR_US, RX_MALFORMED, RX_MALFORMED_STREAM = range(5)
+SECT_ACCEPT, SECT_SLOT, SECT_LATE, SECT_RANGE, SECT_OVERLAP, SECT_FULL = range(6)
+UP_KEPT, UP_EARLY, UP_LATE, UP_DUPLICATE = range(4)
+COMMIT_NONE, COMMIT_APPLIED, COMMIT_LATE = range(3)
+
+C_NOT_FOR_US, C_MALFORMED = 2, 7
+C_DL_REJ = {SECT_SLOT: 8, SECT_LATE: 9, SECT_OVERLAP: 10, SECT_FULL: 11}
+C_DL_STREAM, C_UL_STREAM = 32, 96
+CD_MALFORMED, CD_SEQ_GAP_C, CD_SEQ_GAP_U, CD_EARLY, CD_LATE, CD_DUPLICATE, CD_MISSING, CD_UNSCHEDULED = range(8)
+CU_MALFORMED = 0
+
+PERIOD = 1572864000
+OPEN_NS, CLOSE_NS, PLAYOUT_NS = 125000, 40000, 30000
+ETHERTYPE = 0x88B5
+DA, SA = 0x0200000000AA, 0x0200000000BB
+
+
+# BINDINGS
+def bind(model):
+    sigs = {
+        "gfh_model_new": ([], PTR),
+        "gfh_model_reset": ([PTR], None),
+        "gfh_model_set_locked": ([PTR, INT], None),
+        "gfh_model_cfg_carrier": ([PTR, INT, INT, INT, INT, INT], None),
+        "gfh_model_cfg_windows": ([PTR] + [U32] * 7, None),
+        "gfh_model_cfg_eth": ([PTR, ctypes.c_uint, INT, ctypes.c_uint, INT, ctypes.c_uint64, ctypes.c_uint64], None),
+        "gfh_model_cons_slot": ([PTR, INT, U32], None),
+        "gfh_model_weight_write": ([PTR, INT, INT, INT, INT, U32], INT),
+        "gfh_model_weight_read": ([PTR, INT, INT, INT, INT], U32),
+        "gfh_model_weight_commit": ([PTR, INT, U32], INT),
+        "gfh_model_boundary": ([PTR, INT, U32], INT),
+        "gfh_model_weight_row": ([PTR, INT, INT, INT, ctypes.POINTER(U32)], None),
+        "gfh_model_rx_frame": ([PTR, ctypes.POINTER(U8), INT, U32], INT),
+        "gfh_model_section_add": ([PTR, INT, INT, U32, INT, INT, INT, INT, INT, INT, INT, U32], INT),
+        "gfh_model_uplane_prb": ([PTR, INT, U32, INT, U32, ctypes.POINTER(U32)], INT),
+        "gfh_model_dl_rebase": ([PTR, U32], None),
+        "gfh_model_dl_play": ([PTR, U32], INT),
+        "gfh_model_dl_done": ([PTR, U32], None),
+        "gfh_model_dl_beat": ([PTR, INT, U32, INT, ctypes.POINTER(U32), ctypes.POINTER(ctypes.c_uint), ctypes.POINTER(INT)], INT),
+        "gfh_model_ul_rx_beat": ([PTR, INT, U32, INT, ctypes.POINTER(U32)], None),
+        "gfh_model_ul_packets": ([PTR, INT], INT),
+        "gfh_model_ul_packet_frame": ([PTR, INT, INT, INT, ctypes.POINTER(U8), INT], INT),
+        "gfh_model_counter": ([PTR, INT], U32),
+        "gfh_air_time": ([U32], U32),
+        "gfh_tod_pos": ([ctypes.c_uint64, U32], U32),
+    }
+    for name, (args, res) in sigs.items():
+        fn = getattr(model, name)
+        fn.argtypes = args
+        fn.restype = res
+
+
+class Check:
+    def __init__(self):
+        self.failures = []
+        self.count = 0
+
+    def eq(self, what, got, expected):
+        self.count += 1
+        if got != expected:
+            self.failures.append(f"{what}: got {got}, expected {expected}")
+
+
+# FRAMES
+def header(msg_type, stream, seq, slot, start_sym, num_sym, section, start_prb, num_prb, width, beam=0):
+    frame = slot // 20
+    subframe = (slot % 20) // 2
+    return bytes([
+        0x10 | msg_type, ((stream // 4) << 2) | (stream % 4), seq & 0xFF, frame,
+        (subframe << 4) | (slot % 2), (start_sym << 4) | num_sym, section >> 8, section & 0xFF,
+        start_prb >> 8, start_prb & 0xFF, num_prb >> 8, num_prb & 0xFF, width, 0, beam >> 8, beam & 0xFF,
+    ])
+
+
+def ethernet(hdr, payload=b"", vlan=None, ethertype=ETHERTYPE):
+    frame = DA.to_bytes(6, "big") + SA.to_bytes(6, "big")
+    if vlan is not None:
+        frame += b"\x81\x00" + vlan.to_bytes(2, "big")
+    frame += ethertype.to_bytes(2, "big") + hdr + payload
+    return frame + bytes(max(0, 60 - len(frame)))
+
+
+def rx(model, m, frame, arrival):
+    buf = (U8 * len(frame)).from_buffer_copy(frame)
+    return model.gfh_model_rx_frame(m, buf, len(frame), arrival)
+
+
+def air(model, sym):
+    return model.gfh_air_time(sym)
+
+
+# REFERENCE ARITHMETIC
+def ref_beamform(x, w):
+    # x: (layer,) complex ints, w: (layer, ant) complex ints -> (ant,) complex ints
+    out = []
+    for a in range(w.shape[1]):
+        acc_r = sum(int(x[l].real) * int(w[l, a].real) - int(x[l].imag) * int(w[l, a].imag) for l in range(len(x)))
+        acc_i = sum(int(x[l].real) * int(w[l, a].imag) + int(x[l].imag) * int(w[l, a].real) for l in range(len(x)))
+        r = min(max((acc_r + (1 << 14)) >> 15, -32768), 32767)
+        i = min(max((acc_i + (1 << 14)) >> 15, -32768), 32767)
+        out.append(complex(r, i))
+    return out
+
+
+def random_cint(rng, n):
+    return rng.integers(-32768, 32768, n) + 1j * rng.integers(-32768, 32768, n)
+
+
+# CASES
+def check_receive(model, m, c):
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_eth(m, ETHERTYPE, 0, 0, 0, DA, SA)
+    model.gfh_model_cfg_carrier(m, 0, 273, 2, 9, -1)
+    slot = 100
+    hdr = header(0, 0, 0, slot, 0, 14, 5, 0, 273, 9, 17)
+    c.eq("other Ethertype", rx(model, m, ethernet(hdr, ethertype=0x0800), 0), RX_NOT_FOR_US)
+    c.eq("not-for-us counted", model.gfh_model_counter(m, C_NOT_FOR_US), 1)
+    bad = bytearray(hdr)
+    bad[1] |= 0x80
+    c.eq("stream reserved bit", rx(model, m, ethernet(bytes(bad)), 0), RX_MALFORMED)
+    c.eq("UL U-plane received", rx(model, m, ethernet(header(3, 0, 0, slot, 0, 1, 5, 0, 1, 9)), 0), RX_MALFORMED)
+    c.eq("global malformed counted", model.gfh_model_counter(m, C_MALFORMED), 2)
+    bad = bytearray(hdr)
+    bad[0] = 0x20
+    c.eq("version 2", rx(model, m, ethernet(bytes(bad)), 0), RX_MALFORMED_STREAM)
+    c.eq("length one over", rx(model, m, ethernet(hdr) + b"\x00", 0), RX_MALFORMED_STREAM)
+    c.eq("width not the carrier's", rx(model, m, ethernet(header(0, 0, 0, slot, 0, 14, 5, 0, 273, 10)), 0), RX_MALFORMED_STREAM)
+    c.eq("range past the carrier", rx(model, m, ethernet(header(0, 0, 0, slot, 0, 14, 5, 200, 74, 9)), 0), RX_MALFORMED_STREAM)
+    c.eq("U-plane over one symbol", rx(model, m, ethernet(header(2, 0, 0, slot, 0, 2, 5, 0, 1, 9), bytes(28)), 0), RX_MALFORMED_STREAM)
+    c.eq("per-stream malformed counted", model.gfh_model_counter(m, C_DL_STREAM + CD_MALFORMED), 5)
+    c.eq("UL C-plane malformed", rx(model, m, ethernet(header(1, 1, 0, slot, 0, 15, 5, 0, 1, 9)), 0), RX_MALFORMED_STREAM)
+    c.eq("UL malformed counted", model.gfh_model_counter(m, C_UL_STREAM + 4 * 1 + CU_MALFORMED), 1)
+    c.eq("layer past the carrier", rx(model, m, ethernet(header(0, 2, 0, slot, 0, 14, 5, 0, 273, 9)), 0), RX_NOT_FOR_US)
+    c.eq("carrier disabled", rx(model, m, ethernet(header(0, 4, 0, slot, 0, 14, 5, 0, 273, 9)), 0), RX_NOT_FOR_US)
+    c.eq("too long", rx(model, m, bytes(9023), 0), RX_ING_DROP)
+
+    # sequence gaps per stream and plane
+    for seq in (5, 6, 10, 10):
+        rx(model, m, ethernet(header(0, 1, seq, slot, 0, 1, seq, 0, 1, 9)), 0)
+    c.eq("C-plane sequence gap", model.gfh_model_counter(m, C_DL_STREAM + 8 + CD_SEQ_GAP_C), 3 + 255)
+    c.eq("U-plane untouched", model.gfh_model_counter(m, C_DL_STREAM + 8 + CD_SEQ_GAP_U), 0)
+
+    # slot boundary of a configuration change
+    model.gfh_model_cfg_carrier(m, 0, 273, 2, 12, 200)
+    c.eq("old width before eff_slot", rx(model, m, ethernet(header(0, 0, 0, 199, 0, 1, 1, 0, 1, 9)), 0), RX_ACCEPT)
+    c.eq("new width from eff_slot", rx(model, m, ethernet(header(0, 0, 1, 200, 0, 1, 1, 0, 1, 12)), 0), RX_ACCEPT)
+    c.eq("old width after eff_slot", rx(model, m, ethernet(header(0, 0, 2, 200, 0, 1, 1, 0, 1, 9)), 0), RX_MALFORMED_STREAM)
+
+
+def check_sections(model, m, c):
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_carrier(m, 0, 273, 4, 9, -1)
+    model.gfh_model_cfg_windows(m, OPEN_NS, CLOSE_NS, PLAYOUT_NS, OPEN_NS, CLOSE_NS, 0, 0)
+    open_cyc, close_cyc = OPEN_NS * 384 // 625, CLOSE_NS * 384 // 625
+    slot = 5119  # the next slot is 0, across the wrap
+    first = air(model, 0 * 14 + 0)
+    add = model.gfh_model_section_add
+    c.eq("unlocked", add(m, DL, 0, 0, 0, 14, 1, 0, 10, 9, 3, first - close_cyc), SECT_LATE)
+    model.gfh_model_set_locked(m, 1)
+    model.gfh_model_cons_slot(m, DL, slot)
+    c.eq("slot after next", add(m, DL, 0, 1, 0, 14, 1, 0, 10, 9, 3, 0), SECT_SLOT)
+    c.eq("before open", add(m, DL, 0, 0, 0, 14, 1, 0, 10, 9, 3, (first - open_cyc - 1) % PERIOD), SECT_SLOT)
+    c.eq("after close", add(m, DL, 0, 0, 0, 14, 1, 0, 10, 9, 3, (first - close_cyc + 1) % PERIOD), SECT_LATE)
+    c.eq("at close", add(m, DL, 0, 0, 0, 14, 1, 0, 10, 9, 3, (first - close_cyc) % PERIOD), SECT_ACCEPT)
+    c.eq("at open", add(m, DL, 0, 0, 0, 1, 2, 10, 5, 9, 3, (first - open_cyc) % PERIOD), SECT_ACCEPT)
+    c.eq("overlap in a later symbol", add(m, DL, 0, 0, 13, 1, 3, 9, 1, 9, 3, (air(model, 13) - open_cyc) % PERIOD), SECT_OVERLAP)
+    c.eq("other stream", add(m, DL, 1, 0, 0, 14, 4, 0, 10, 9, 3, (first - open_cyc) % PERIOD), SECT_ACCEPT)
+    c.eq("range", add(m, DL, 1, 0, 0, 1, 4, 270, 4, 9, 3, (first - open_cyc) % PERIOD), SECT_RANGE)
+    arrival = (air(model, 5) - open_cyc) % PERIOD
+    for i in range(63):
+        add(m, DL, 2, 0, 5, 1, i, i, 1, 9, 3, arrival)
+    c.eq("64th section", add(m, DL, 2, 0, 5, 1, 99, 100, 1, 9, 3, arrival), SECT_ACCEPT)
+    c.eq("64th section again", add(m, DL, 2, 0, 5, 1, 99, 100, 1, 9, 3, arrival), SECT_OVERLAP)
+    c.eq("64 sections in the layer-symbol", add(m, DL, 2, 0, 5, 1, 97, 150, 1, 9, 3, arrival), SECT_FULL)
+    c.eq("65th section", add(m, DL, 2, 0, 4, 2, 98, 200, 1, 9, 3, (air(model, 4) - open_cyc) % PERIOD), SECT_FULL)
+    c.eq("rejects counted", [model.gfh_model_counter(m, C_DL_REJ[k]) for k in (SECT_SLOT, SECT_LATE, SECT_OVERLAP, SECT_FULL)], [2, 2, 2, 2])
+
+    # moving the consumer on empties the old slot
+    model.gfh_model_cons_slot(m, DL, 1)
+    c.eq("slot retired", add(m, DL, 0, 0, 0, 1, 9, 0, 1, 9, 3, (first - open_cyc) % PERIOD), SECT_SLOT)
+
+
+def check_ring(model, m, c):
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_windows(m, OPEN_NS, CLOSE_NS, PLAYOUT_NS, 0, 0, 0, 0)
+    open_cyc, close_cyc = OPEN_NS * 384 // 625, CLOSE_NS * 384 // 625
+    re = (U32 * 12)(*range(12))
+    up = model.gfh_model_uplane_prb
+    head = 71678
+    sym = 71679
+
+    def at(s, offset):
+        return (air(model, s) + offset) % PERIOD
+
+    c.eq("unlocked", up(m, 0, sym, 0, at(sym, -close_cyc), re), UP_LATE)
+    model.gfh_model_set_locked(m, 1)
+    c.eq("no head", up(m, 0, sym, 0, at(sym, -close_cyc), re), UP_EARLY)
+    model.gfh_model_dl_rebase(m, head)
+    c.eq("before open", up(m, 0, sym, 0, at(sym, -open_cyc - 1), re), UP_EARLY)
+    c.eq("at open", up(m, 0, sym, 0, at(sym, -open_cyc), re), UP_KEPT)
+    c.eq("after close", up(m, 0, sym, 1, at(sym, -close_cyc + 1), re), UP_LATE)
+    c.eq("at close", up(m, 0, sym, 1, at(sym, -close_cyc), re), UP_KEPT)
+    c.eq("duplicate", up(m, 0, sym, 1, at(sym, -close_cyc), re), UP_DUPLICATE)
+    ahead = (head + 6) % 71680
+    c.eq("slot still held", up(m, 3, ahead, 7, at(ahead, -close_cyc), re), UP_EARLY)
+    model.gfh_model_dl_done(m, head)
+    c.eq("slot free after release", up(m, 3, ahead, 7, at(ahead, -close_cyc), re), UP_KEPT)
+    c.eq("counted", [model.gfh_model_counter(m, C_DL_STREAM + k) for k in (CD_EARLY, CD_LATE, CD_DUPLICATE)], [2, 2, 1])
+    c.eq("stream 3 early", model.gfh_model_counter(m, C_DL_STREAM + 24 + CD_EARLY), 1)
+
+
+def check_weights(model, m, c):
+    model.gfh_model_reset(m)
+    row = (U32 * 8)()
+
+    def consumer_row(beam):
+        model.gfh_model_weight_row(m, DL, 0, beam, row)
+        return list(row)
+
+    wr, commit, boundary = model.gfh_model_weight_write, model.gfh_model_weight_commit, model.gfh_model_boundary
+    for a in range(8):
+        wr(m, DL, 0, 17, a, 0xA0 + a)
+    c.eq("uncommitted reads as zero", consumer_row(17), [0] * 8)
+    c.eq("APB read of the shadow", model.gfh_model_weight_read(m, DL, 0, 17, 3), 0xA3)
+    c.eq("commit A", commit(m, DL, 10), 0)
+    c.eq("write while pending", wr(m, DL, 0, 17, 0, 1), 1)
+    c.eq("commit while pending", commit(m, DL, 11), 1)
+    c.eq("boundary before target", boundary(m, DL, 9), COMMIT_NONE)
+    c.eq("boundary at target", boundary(m, DL, 10), COMMIT_APPLIED)
+    c.eq("A active", consumer_row(17), [0xA0 + a for a in range(8)])
+    for a in range(8):
+        wr(m, DL, 0, 17, a, 0xB0 + a)
+    commit(m, DL, 11)
+    c.eq("late commit", boundary(m, DL, 12), COMMIT_LATE)
+    wr(m, DL, 0, 17, 0, 0xC0)
+    c.eq("A still active beside the shadow", consumer_row(17)[1], 0xB1)
+    commit(m, DL, 13)
+    boundary(m, DL, 13)
+    c.eq("partial write merges into the selected row", consumer_row(17), [0xC0] + [0xB0 + a for a in range(1, 8)])
+    commit(m, DL, 114)
+    c.eq("target ahead", boundary(m, DL, 14), COMMIT_NONE)
+    c.eq("target passed by up to half a period", boundary(m, DL, 114 + 2559), COMMIT_LATE)
+
+
+def check_playout(model, m, c, rng):
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_carrier(m, 0, 2, 2, 9, -1)
+    model.gfh_model_cfg_carrier(m, 1, 1, 4, 9, -1)
+    model.gfh_model_cfg_windows(m, OPEN_NS, CLOSE_NS, PLAYOUT_NS, 0, 0, 0, 0)
+    model.gfh_model_set_locked(m, 1)
+    slot, k = 40, 3
+    sym = slot * 14 + k
+    close_cyc = CLOSE_NS * 384 // 625
+    arrival = (air(model, sym) - close_cyc) % PERIOD
+    model.gfh_model_dl_rebase(m, sym)
+
+    weights = {b: random_cint(rng, 8) for b in (1, 2)}
+    for b, w in weights.items():
+        for a in range(8):
+            model.gfh_model_weight_write(m, DL, 0, b, a, int(pack_re(w[a].real, w[a].imag)))
+    model.gfh_model_weight_commit(m, DL, slot)
+    model.gfh_model_boundary(m, DL, slot)
+    c.eq("section of layer 0", model.gfh_model_section_add(m, DL, 0, slot, 0, 14, 1, 0, 2, 9, 1, (air(model, slot * 14) - 50000) % PERIOD), SECT_ACCEPT)
+    c.eq("section of layer 1", model.gfh_model_section_add(m, DL, 1, slot, k, 1, 2, 1, 1, 9, 2, (air(model, sym) - 50000) % PERIOD), SECT_ACCEPT)
+
+    samples = {}
+    for stream, prb in ((0, 0), (1, 1), (1, 0), (4, 0)):
+        x = random_cint(rng, 12)
+        samples[(stream, prb)] = x
+        re = (U32 * 12)(*[int(pack_re(v.real, v.imag)) for v in x])
+        model.gfh_model_uplane_prb(m, stream, sym, prb, arrival, re)
+
+    c.eq("beats of both carriers", model.gfh_model_dl_play(m, sym), 2 * 24 + 24)
+    c.eq("missing", model.gfh_model_counter(m, C_DL_STREAM + 0 + CD_MISSING), 1)
+    c.eq("unscheduled", model.gfh_model_counter(m, C_DL_STREAM + 8 + CD_UNSCHEDULED), 1)
+    c.eq("carrier 1 unscheduled", model.gfh_model_counter(m, C_DL_STREAM + 32 + CD_UNSCHEDULED), 1)
+
+    data = (U32 * 4)()
+    user = ctypes.c_uint()
+    last = INT()
+    mismatches = 0
+    for prb in range(2):
+        for j in range(12):
+            x = np.zeros(2, complex)
+            w = np.zeros((2, 8), complex)
+            if prb == 0:
+                x[0], w[0] = samples[(0, 0)][j], weights[1]
+            else:
+                x[1], w[1] = samples[(1, 1)][j], weights[2]
+            expected = ref_beamform(x, w)
+            for h in range(2):
+                beat = (prb * 12 + j) * 2 + h
+                model.gfh_model_dl_beat(m, 0, sym, beat, data, ctypes.byref(user), ctypes.byref(last))
+                got_i, got_q = unpack_re(np.array(list(data)))
+                got = [complex(a, b) for a, b in zip(got_i, got_q)]
+                if got != expected[4 * h : 4 * h + 4]:
+                    mismatches += 1
+                c.eq(f"tuser of beat {beat}", user.value, (k << 4) | (4 * h << 1))
+                c.eq(f"tlast of beat {beat}", last.value, int(beat == 47))
+    c.eq("radio beats differing from the reference", mismatches, 0)
+    model.gfh_model_dl_beat(m, 1, sym, 23, data, ctypes.byref(user), ctypes.byref(last))
+    c.eq("carrier 1 zero, no section", (list(data), user.value, last.value), ([0] * 4, (k << 4) | (4 << 1) | 1, 1))
+
+
+def check_uplink(model, m, c, rng):
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_eth(m, ETHERTYPE, 1, 0x0123, 0, DA, SA)
+    model.gfh_model_cfg_carrier(m, 1, 60, 2, 9, -1)
+    model.gfh_model_cfg_windows(m, 0, 0, 0, OPEN_NS, CLOSE_NS, 20000, 1000)
+    model.gfh_model_set_locked(m, 1)
+    slot, k = 7, 13
+    sym = slot * 14 + k
+    model.gfh_model_cons_slot(m, UL, slot)
+    w_beam = random_cint(rng, 8)
+    for a in range(8):
+        model.gfh_model_weight_write(m, UL, 1, 9, a, int(pack_re(w_beam[a].real, w_beam[a].imag)))
+    model.gfh_model_weight_commit(m, UL, slot)
+    model.gfh_model_boundary(m, UL, slot)
+    arrival = (air(model, sym) - 50000) % PERIOD
+    c.eq("UL section", model.gfh_model_section_add(m, UL, 4, slot, k, 1, 77, 0, 60, 9, 9, arrival), SECT_ACCEPT)
+    c.eq("UL section of one PRB", model.gfh_model_section_add(m, UL, 5, slot, k, 1, 78, 59, 1, 9, 9, arrival), SECT_ACCEPT)
+
+    x = random_cint(rng, 60 * 12 * 8).reshape(60, 12, 8)
+    for prb in range(60):
+        for j in range(12):
+            for h in range(2):
+                beat = (prb * 12 + j) * 2 + h
+                words = (U32 * 4)(*[int(pack_re(v.real, v.imag)) for v in x[prb, j, 4 * h : 4 * h + 4]])
+                model.gfh_model_ul_rx_beat(m, 1, sym, beat, words)
+    c.eq("packets of the split section", model.gfh_model_ul_packets(m, 4), 2)
+    c.eq("packets of the short section", model.gfh_model_ul_packets(m, 5), 1)
+
+    z = np.array([[ref_beamform(x[p, j], w_beam[:, None])[0] for j in range(12)] for p in range(60)])
+    values = np.stack([z.real, z.imag], axis=-1).reshape(60, 24).astype(np.int64)
+    prbs = np_compress(9, values)
+    frame = (U8 * 9216)()
+    for stream, index, first, count, seq in ((4, 0, 0, 53, 0), (4, 1, 53, 7, 1), (5, 0, 59, 1, 200)):
+        n = model.gfh_model_ul_packet_frame(m, stream, index, seq, frame, 9216)
+        section = 77 if stream == 4 else 78
+        hdr = header(3, stream, seq, slot, k, 1, section, first, count, 9)
+        # both layers use beam 9 on the same input, so layer 1 carries layer 0's PRBs
+        expected = ethernet(hdr, prbs[first : first + count].tobytes(), vlan=0x0123)
+        c.eq(f"UL frame {stream}/{index} length", n, len(expected))
+        c.eq(f"UL frame {stream}/{index} bytes", bytes(frame[:n]) == expected, True)
+
+
+def check_time(model, c):
+    c.eq("air time of slot 1 symbol 2", model.gfh_air_time(14 + 2), 307200 + 22240 + 21920)
+    c.eq("ToD position", model.gfh_tod_pos(3, 500000000), (300 % 256) * 6144000 + 307200000)
+    c.eq("ToD position wraps", model.gfh_tod_pos(2, 999999999), (200 * 6144000 + 999999999 * 384 // 625) % PERIOD)
+
+
+# RUN
+def main():
+    c = Check()
+    rng = np.random.default_rng(7)
+    with tempfile.TemporaryDirectory() as workdir:
+        model = build_model(workdir)
+        bind(model)
+        m = model.gfh_model_new()
+        check_time(model, c)
+        check_receive(model, m, c)
+        check_sections(model, m, c)
+        check_ring(model, m, c)
+        check_weights(model, m, c)
+        check_playout(model, m, c, rng)
+        check_uplink(model, m, c, rng)
+    for text in c.failures:
+        print(f"model check failed: {text}")
+    print(f"{c.count} model checks, {len(c.failures)} failed")
+    print("PASS model" if not c.failures else "FAIL model")
+    return 1 if c.failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

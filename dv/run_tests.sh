@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Runs every unit and top-level test and prints one closing count line.
+set -u
+build=${1:-build}
+jobs=${2:-2}
+logs="$build/logs"
+mkdir -p "$logs"
+
+# Test names listed as known issues in the README fail without failing the suite.
+known=$(sed -n 's/^- `test:\([A-Za-z0-9_]*\)`.*/\1/p' README.md)
+
+run_one() {
+  local name=$1 cmd=$2 log="$logs/$1.log"
+  if timeout 900 bash -c "$cmd" >"$log" 2>&1 && grep -q "^PASS $name\$" "$log"; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name ($log)"
+  fi
+}
+export -f run_one
+export logs
+
+{
+  printf '%s\0%s\0' regs "$build/regs/gfh_regs_tb"
+  printf '%s\0%s\0' model "python3 dv/model/model_check.py"
+  printf '%s\0%s\0' numerics "python3 dv/model/numerics.py"
+  for dir in dv/unit/*/; do
+    unit=$(basename "$dir")
+    printf '%s\0%s\0' "$unit" "$build/unit/$unit/Vtb +seed=1 +verilator+rand+reset+2 +verilator+seed+1"
+  done
+  grep -v '^\s*#' dv/tb/tests.list | grep -v '^\s*$' | while read -r name seed; do
+    printf '%s\0%s\0' "$name" "$build/top/Vtb_top +test=$name +seed=${seed:-1} +verilator+rand+reset+2 +verilator+seed+${seed:-1}"
+  done
+} | xargs -0 -n 2 -P "$jobs" bash -c 'run_one "$0" "$1"' | sort -k2 >"$logs/summary.txt"
+
+cat "$logs/summary.txt"
+passed=0
+failed=0
+known_failed=0
+while read -r verdict name _; do
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+  elif grep -qx "$name" <<<"$known"; then
+    known_failed=$((known_failed + 1))
+    echo "known issue: $name"
+  else
+    failed=$((failed + 1))
+  fi
+done <"$logs/summary.txt"
+echo "known issues failing: $known_failed"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
