@@ -1,0 +1,214 @@
+Egress
+======
+
+``gfh_egress`` turns each granted UL packet into an Ethernet frame, holds it in a 16 KB frame store in
+the core domain, releases it into a small clock-crossing FIFO after a second window check, and sends it
+on the MAC TX port, where the sequence ID is written in. It has four parts:
+
+- ``gfh_egr_builder`` takes grants, builds the header, reads the PRBs from the capture buffer and packs
+  the bytes into 128-bit store words through a byte realigner. ``gfh_egr_sym_split`` inside it turns
+  the symbol index into frame, subframe, slot and symbol.
+- ``gfh_egr_store`` holds the frame store (one ``gfh_ram_sp`` of 1,024 × 128 bits), the queue of
+  frames with their length and deadline, the release check and the release into the crossing FIFO. It
+  also tracks which released frames have left.
+- ``gfh_async_fifo`` (16 beats) carries 64-bit beats and a 9-bit sideband into the MAC domain.
+- ``gfh_egr_mac_side`` drives the MAC TX port from an output register, stamps the sequence ID and ends
+  a frame cut by a core reset.
+
+Types and sizes shared by these modules are in ``gfh_egr_pkg``.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Use
+   * - ``i_grant_valid``, ``i_grant``, ``o_grant_ready``
+     - valid/ready. The grant must stay stable while it waits. ``o_grant_ready`` is low in reset and in
+       the first cycle after it.
+   * - ``o_buf_req`` ... ``i_buf_data``
+     - request/grant. A request holds its address until ``i_buf_gnt``, and the word arrives
+       ``CAPBUF_RD_LAT`` (2) cycles after the grant cycle. Only the words a PRB needs are read
+       (4 at w = 9, 6 at w = 16).
+   * - ``o_departed_beats``
+     - beats taken by the MAC side, straight from ``o_wr_read_inc`` of the crossing FIFO
+   * - ``o_rel_drop``, ``o_rel_drop_beats``
+     - beats that will never depart: a frame dropped at release, or the beats lost when the MAC domain
+       is reset (see below). Each granted beat is reported once, as departed or here.
+   * - ``o_store_free``
+     - free store bytes, 16 × free words. Words are taken when a grant enters the builder.
+   * - ``o_mac_tx_*``
+     - AXI4-Stream, registered outputs
+   * - ``o_cnt_inc``, ``o_irq_evt``
+     - ``TX_DROP_RELEASE`` per stream, ``TX_FRAMES``, ``TX_RESET_LOSS`` and ``IRQ_TX_DROP``
+
+Building a frame
+----------------
+
+A grant is taken into a register, where its store words (ceil(L / 16)) and its payload bytes (PRB
+count × PRB bytes) are computed. It moves on when the descriptor queue (2 entries) has room and the
+store can reserve its words and one of the 16 frame slots. The symbol split starts at the same time
+and takes 6 cycles: four radix-4 subtract-compare stages give the frame number, a fifth counts groups
+of four slots and the sixth the slot, which leaves the symbol as the remainder.
+
+The tag is decided from the granted length rather than from ``vlan_en`` alone. The scheduler sizes
+the frame with the setting it sees, and around a change of ``ETH_CFG`` that can differ from the one
+egress sees a few cycles later. The frame is tagged when L − payload is 34. When the payload is
+25 bytes or less, both forms pad to 60 and the current ``vlan_en`` decides.
+
+The sequencer issues one token per cycle, each carrying up to 8 bytes in frame order:
+
+1. Header tokens, 4 untagged (8, 8, 8, 6 bytes) or 5 tagged (8, 8, 8, 8, 2). The first holds the
+   destination address and the top of the source address from the configuration, and the rest of the
+   source address, tag and Ethertype are copied in that cycle, so one frame never mixes two settings.
+2. Payload tokens, one per capture buffer word. Each waits for ``i_buf_gnt``. All but the last word of
+   a PRB give 8 bytes and the last gives the rest of 1 + 3w (or 48).
+3. One end token.
+
+Every token passes a two-stage delay so that it reaches the realigner together with its buffer word.
+The realigner keeps up to 15 bytes and the fill level. Each token is shifted to the fill level and
+merged. A full word goes to the store and the spill stays. The end token writes the partial word,
+if any. Bytes above the fill level are masked rather than cleared, so the last word of a frame is zero
+past its end, which also provides the padding to 60 bytes.
+
+A full word needs 16 bytes from at most 8 a cycle, so the builder writes the store at most every other
+cycle, plus once more at the end of a frame. At w = 9 it moves 7 bytes a cycle against the 5.09 of the
+line.
+
+Frame store
+-----------
+
+Frames sit back to back in the store as a ring of 128-bit words. Byte 16n + i of a frame is at word n,
+bits [8i + 7:8i]. Each frame owns exactly the words reserved for it. A write past them is dropped and a
+short frame still advances the write base by its reservation, so a frame whose content disagrees with
+its granted length cannot disturb its neighbours. Assertions flag both cases.
+
+The frame queue has 16 slots with the length, reserved words, deadline, stream and tag flag. A slot is
+filled at reservation, marked complete when the builder's end token is written, and freed at release.
+
+The single RAM port goes to builder writes first. Release reads take the other cycles.
+
+Release
+~~~~~~~
+
+The head frame is released when it is complete, its window check is ready, and the crossing FIFO is
+open, which means out of reset on both sides and holding at most 12 beats. The FIFO state is
+registered first, with the beat written in that cycle counted, to keep the pointer synchronizers off
+the decision path.
+
+A frame is dropped when now + cycles(L + 24) + guard is past its deadline, compared modulo P and
+folded to ±P/2 as ``time_diff`` does. We compute the head frame's latest release time,
+deadline − cycles(L + 24) − guard modulo P, in five pipeline stages, and compare it with now in two
+more. The comparison uses now two cycles before the decision, and the latest time is moved two
+cycles earlier to match, so the decision is exact. cycles(b) uses a constant multiply that is exact
+for every 14-bit length::
+
+  cycles(L + 24) = ((L × 1610 + 46845) + ((L × 1255 + 1448) >> 11)) >> 13
+
+The check of the next head starts when the previous one leaves, so it is ready long before the
+previous frame has been written out.
+
+A late frame is dropped whole. Its words are freed, ``TX_DROP_RELEASE`` of its stream and
+``IRQ_TX_DROP`` count it, and ``o_rel_drop`` reports ceil(L / 8) beats. It takes no sequence ID.
+
+A released frame is read two words ahead. Beats go to the FIFO once two words are queued, one beat per
+cycle while the FIFO has room, so the first beats of a frame never wait for a delayed read. The core
+side supplies 1 beat per core cycle against 0.64 per core cycle taken by the MAC, so a frame never
+runs dry once started. Beat 2 carries the stamp flag, the tag flag and the stream, and the last beat
+the byte count of ``tkeep``.
+
+MAC side
+--------
+
+A beat is loaded into the output register when the register is empty or the MAC takes the beat on it.
+On the stamp beat the stream's 8-bit counter replaces byte 16 of the frame (lane 0), or byte 20 when
+tagged (lane 4). The counter of a stream advances when the MAC takes a ``tlast`` without ``tuser``.
+The 8 counters are reset only by ``i_mac_rst_n``.
+
+Departures and counters
+-----------------------
+
+The core side counts beats written into the crossing FIFO and beats reported by its synchronized read
+pointer. Each frame written whole keeps its end position until the read position passes it, and then
+counts once in ``TX_FRAMES``. No pulse crosses the clock boundary, so no count is lost to
+synchronization. The tracker holds at most three frames, since a release starts with at most 12 beats
+in the FIFO and every frame has at least 8.
+
+A beat counts as departed when the MAC side takes it from the FIFO into its output register, at most
+one beat before the MAC takes it.
+
+Resets
+------
+
+MAC domain alone
+  The FIFO's write side sees the read side's reset flag and holds. On the first cycle of the flag we
+  count every frame still tracked in the FIFO, plus the frame being released if any, in
+  ``TX_RESET_LOSS``. ``o_rel_drop`` reports their beats (written but not departed, plus those of the
+  current frame not yet written). The rest of a frame being released is skipped in the store. Frames
+  not yet released stay in the store and go out once the FIFO has restarted. Sequence counters
+  restart at 0.
+
+Core domain alone
+  The store, queues and counters are cleared. The MAC side sees the core's reset flag, and the FIFO
+  presents nothing more. If a frame is in progress at the port, the MAC side adds one beat once the
+  beat on the port has been taken: ``tlast`` = 1, ``tuser`` = 1, ``tkeep`` all ones, data zero. The
+  frame takes no sequence ID. A frame whose last beat already sits in the output register completes
+  normally.
+
+No grant, buffer grant or FIFO beat is accepted while the logic behind it is in reset.
+
+Two cases are counted as sent although the MAC may not have received them, both only at a MAC-domain
+reset: a frame whose last beat waits in the output register for ``tready``, and a frame whose last
+beat left within about three core cycles before the reset flag reached the core side.
+
+MAC stalls and the guard
+------------------------
+
+The MAC may hold ``tready`` low for at most 256 MAC cycles per frame. We count every cycle in which
+``tvalid`` is high and ``tready`` low from the frame's first beat to its ``tlast``, so a stall in front
+of a first beat that is already on the port counts against that frame. Under load the next frame is
+usually on the port as soon as the previous one ends, because a release starts with up to 12 beats
+still queued, so the MAC has no unbounded stall there. A stall while ``tvalid`` is low is free.
+
+After the release check a frame can still wait for up to 13 beats ahead of it, the rest of the previous
+frame's stall allowance, its own allowance and about 10 core cycles of pipeline and synchronizer
+delay. The 24-byte overhead in the projection gives back about 2 beats. The guard must therefore be
+at least 850 core cycles (1.4 µs) for no frame to leave after its deadline under the full allowance.
+
+Measured figures
+----------------
+
+From the unit bench at 614.4 and 390.625 MHz, MAC ready unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - Grant to header ready (symbol split done), idle unit
+     - 8 core cycles
+   * - Grant to frame complete in store, 1 PRB at w = 9
+     - 19 core cycles
+   * - Frame complete to release decision
+     - 1 core cycle
+   * - Release decision to first beat on the MAC port
+     - 10 to 11 core cycles
+   * - MAC port use, back-to-back 53-PRB frames at w = 9 (1,514 bytes)
+     - 100 %, also with 75 % buffer grants
+   * - MAC port use, back-to-back 60-byte frames (1 PRB)
+     - 96.6 %
+   * - MAC port use, 2 PRBs or more per frame
+     - 100 %
+   * - Smallest guard without a late frame, 250-cycle stalls on every frame, random tight deadlines
+     - 850 core cycles passes, 700 fails
+   * - Worst setup slack, slow corner (RVT SS), after global placement with the store RAM modelled by
+       flops and ideal clocks
+     - +12 ps core, +1.1 ns MAC
+
+The bench checks every frame byte against its own framing code, the sequence IDs per stream, each
+release decision against the window rule computed independently, the counters, and that all granted
+beats are reported as departed or dropped. It runs random traffic with tight deadlines, tag changes
+and backpressure on both ports, and resets of each domain alone in mid-traffic. Timing was not run
+through the full flow with the RAM macro.
