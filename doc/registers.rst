@@ -127,7 +127,7 @@ Register map
    * - 0x2003C
      - ``WIN_UL_GUARD``
      - RW
-     - 1,000
+     - 2,000
      - WIN_UL, commit word
    * - 0x20040
      - ``SHAPER_RATE``

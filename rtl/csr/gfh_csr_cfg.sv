@@ -59,7 +59,7 @@ module gfh_csr_cfg
   endfunction
 
   localparam logic [NWIN-1:0][NS_W-1:0] WIN_NS_RESET = {
-    NS_W'(1000), NS_W'(55000), NS_W'(0), NS_W'(125000), NS_W'(30000), NS_W'(40000), NS_W'(125000)
+    NS_W'(2000), NS_W'(55000), NS_W'(0), NS_W'(125000), NS_W'(30000), NS_W'(40000), NS_W'(125000)
   };
   localparam int unsigned RATE_RESET = 20000;
   localparam logic [INC_W-1:0] INC_RESET = INC_W'(longint'(RATE_RESET) * 10240 / 3);

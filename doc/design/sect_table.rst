@@ -1,0 +1,169 @@
+Section table
+=============
+
+The section table keeps the C-plane sections of two slots per direction and answers per-PRB
+questions from play-out (DL) and capture (UL). Both directions use the same RTL,
+``gfh_sect_table``, with the parameter ``UL`` selecting the uplink instance. An instance has one
+pipeline of arrival checks shared by all records, followed by eight lanes, one per stream
+(lane ``4 * carrier + layer``). Every lane has its own record queue, writer and storage, so the
+eight streams are written in parallel and a busy stream never delays another.
+
+Structure
+---------
+
+=================== ================================================================
+Module              Contents
+=================== ================================================================
+``gfh_sect_table``  consumer slot registers, request registers, eight lanes, counters
+``gfh_sect_admit``  lock, slot, window and range checks (7 cycles, one record a cycle)
+``gfh_sect_queue``  record queue of one lane
+``gfh_sect_lane``   writer, slot buffers and read ports of one stream
+``gfh_sect_pkg``    storage sizes and the queued record
+=================== ================================================================
+
+Every RAM is a ``gfh_ram_1r1w`` instance. The sizes below are per lane, and an instance has
+eight lanes.
+
+==================== ===================== ========================================
+Store                Shape                 Contents
+==================== ===================== ========================================
+record queue         128 x 70 bits         queued sections, plus one head register
+allocation rows      28 x 273 bits         one row per buffer and symbol
+map                  504 x 176 bits        18 words per row, 16 ``{alloc, beam_id}``
+section list (UL)    1,792 x 40 bits       64 ``ul_sect_t`` per row, arrival order
+counts               28 x (9 + 7) bits     allocated PRBs and sections per row (flops)
+tags                 2 x (13 + 1) bits     slot index and valid bit per buffer (flops)
+row valid bits       28 bits               flops
+==================== ===================== ========================================
+
+Row ``r`` is ``14 * buffer + symbol``. Map word ``w`` of row ``r`` is at address ``18 * r + w``
+and holds PRBs ``16 * w`` to ``16 * w + 15``. List entry ``i`` of row ``r`` is at ``64 * r + i``.
+
+Slot buffers
+------------
+
+The buffer of slot ``s`` is ``s[0]``. The period of 5,120 slots is even, so the consumer slot
+``c`` and the next slot ``c + 1`` always use different buffers. Every cycle a lane compares each
+buffer's tag with the slot that buffer should hold (``c`` or ``c + 1``, whichever has its
+parity) and retags a buffer that disagrees.
+
+We clear a retagged buffer with per-row valid bits, not with a sweep. Retagging sets the tag and
+clears the 14 valid bits of the buffer in one cycle. A row whose valid bit is clear reads as
+empty everywhere: its allocation row counts as zero in the check pass, its counts read as zero,
+and lookups return ``alloc = 0``. The first section written into such a row writes all 18 map
+words, with zeros outside its PRB range, and the valid bit is set together with the last word.
+Stale map words of the previous slot therefore never become visible.
+
+A lane does not retag the buffer its writer is working on. The retag waits until the section is
+finished, at most one section time (about 280 cycles). During that time the buffer still holds
+the old slot, which the ports no longer answer for (see Read ports).
+
+Arrival checks
+--------------
+
+``gfh_sect_admit`` tests every record in a fixed order, and the first test that fails gives the
+reason. The last three tests run in the lane when the record leaves its queue. Each rejected
+section adds one to its counter and pulses ``IRQ_SECT_REJECT``.
+
+===== ================================================================== ===================
+Order Test                                                               Outcome
+===== ================================================================== ===================
+1     time base not locked                                               ``*_REJ_LATE``
+2     ``i_cons_valid`` low, or slot not ``c`` or ``c + 1``               ``*_REJ_SLOT``
+3     arrival after ``air - close``                                      ``*_REJ_LATE``
+4     arrival before ``air - open``                                      ``*_REJ_SLOT``
+5     empty PRB or symbol range, ``start_sym + num_sym > 14``,           ``*_REJ_RANGE``
+      ``start_prb + num_prb`` past the carrier's ``prb``, or width not
+      the carrier's, both taken with ``car_cfg_for_slot`` for the slot
+6     lane queue full                                                    dropped, see below
+7     slot no longer ``c`` or ``c + 1`` when the lane takes the record   ``*_REJ_SLOT``
+8     a PRB of the range already allocated in any of its symbols         ``*_REJ_OVERLAP``
+9     64 sections already in any of its symbols                          ``*_REJ_FULL``
+===== ================================================================== ===================
+
+A dropped record counts ``C_CPLANE_DROP`` in the DL instance and ``C_UL_CPLANE_DROP`` in the UL
+instance. The DL instance uses ``cfg.dl_open`` and ``cfg.dl_close``, and the UL instance uses
+``cfg.ul_open`` and ``cfg.ul_close``. Tests 1 and 2 use the lock and consumer slot of the
+cycle in which the record is presented on ``i_rec``.
+
+The air time of the first symbol is ``slot * 307,200 + sym_offset(start_sym)``. The product is
+built from shifts (``2^18 + 2^15 + 2^13 + 2^12``) over two pipeline stages. The sum is always
+below the period, so it needs no reduction. The lead ``(air - arrival) mod P`` takes a subtract
+stage and a stage that adds ``P`` back when the difference is negative. A lead in the upper half
+of the period is an arrival after air time and counts as late. Otherwise the record is late when
+the lead is below ``close`` and early when it is above ``open``.
+
+Writer
+------
+
+A lane takes one section at a time through two pipelined passes.
+
+- The check pass reads the allocation row of every symbol of the section, one row a cycle. The
+  PRB range is a 273-bit mask, registered when the record leaves the queue, and the overlap test
+  is a masked OR-reduce of the registered row. The FULL test compares the row's section count
+  with 64.
+- The write pass walks the map words of each symbol, one word a cycle. A row in use gets only the
+  words from ``start_prb / 16`` to ``end_prb / 16``. The two edge words are read first and merged,
+  and the words between them are written whole. A fresh row gets all 18 words. The first word of
+  a symbol also reads the allocation row again, and two cycles later the lane writes ``row | mask``,
+  updates the counts and, in the UL instance, writes the list entry at the old section count.
+
+The passes run back to back with no gap between rows or words. A section of ``S`` symbols that
+writes ``W`` map words takes ``6 + S + W`` cycles, for example 34 cycles for 4 PRBs over 14
+symbols in rows in use, and 272 cycles for a full-band 14-symbol section.
+
+Hazards
+-------
+
+- The map read port is shared by lookups and the writer's edge reads. A lookup reads the map two
+  cycles after its request and always gets the port. An edge read that would meet it waits one
+  cycle.
+- The next section's check pass must see the rows written by the previous one. The lane returns
+  to idle only once the last row write has been issued, and the next check pass starts two
+  cycles later.
+- Records wait in the queue while the consumer moves on, so the lane repeats the slot test when
+  it takes a record (test 7).
+- Lookups and writes to the same row are not ordered. A lookup during a write pass can see a
+  section on some of its symbols and not yet on others.
+
+Read ports
+----------
+
+A request answers only for slot ``s`` with ``i_cons_valid`` high and ``s`` equal to
+``i_cons_slot`` or ``i_cons_slot + 1`` (modulo 5,120) in the request cycle. Any other request,
+and any row whose valid bit is clear, returns the empty answer.
+
+=========== ===================== =================================================================
+Port        Latency (cycles)      Answer
+=========== ===================== =================================================================
+lookup      ``SECT_LK_LAT`` = 4   ``{alloc, beam_id}`` of the four layers of the carrier, empty
+                                  is ``alloc = 0`` and ``beam_id = 0``
+ls (DL)     ``SECT_LK_LAT`` = 4   allocated PRBs of each layer in the symbol, empty is 0
+list (UL)   ``SECT_LIST_LAT`` = 2 entry ``idx`` of the stream's list and ``o_list_count``, the
+                                  number of accepted sections (0 when empty). ``o_list_sect`` is
+                                  defined only for ``idx < o_list_count``.
+=========== ===================== =================================================================
+
+The lists keep the order in which a stream's sections arrived at the table, because a lane
+handles its records in queue order.
+
+Measured figures
+----------------
+
+We measured these in a Verilator unit bench of the table, from the cycle the first record
+enters ``i_rec`` to the cycle the lane is idle again. The figures include the 9 cycles of the
+arrival checks and the queue.
+
+========================================================== ===========
+Case                                                       Cycles
+========================================================== ===========
+64 sections of 4 PRBs x 14 symbols, one lane, fresh rows   2,423
+one 273-PRB 14-symbol section, fresh rows                  281
+one 272-PRB 14-symbol section, rows in use                 281
+========================================================== ===========
+
+The 64 sections stay below the 3,000-cycle target. The bench also checks every lookup, ls and
+list answer of both slots against a reference model after random traffic on all lanes, with
+lookups running during the writes, a consumer move while a lane was busy, and queue overflow.
+A synthesis of ``gfh_sect_lane`` and ``gfh_sect_admit`` to the ASAP7 slow corner without
+placement shows about 0.95 ns and 1.09 ns on the worst paths against the 1.628 ns period.

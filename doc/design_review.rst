@@ -1,0 +1,116 @@
+Design review
+=============
+
+The architecture plan was reviewed twice against the requirements, by reading, before the RTL was
+written. Each finding below was shown with a failing case on the plan as it then stood. The table gives
+the case, its severity, the change made, and the test or run that would have failed without the change.
+Test names are top-level tests (``make test``) unless a make target is named.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Time values live in [0, P) with P = 1,572,864,000 cycles but differences were 31-bit, so a PRB
+       for frame 0 arriving just before the wrap looked 0.93 s early, symbol 0 of frame 0 never started,
+       and a PPS at the wrap looked like a step.
+     - high
+     - Every time sum and difference is reduced modulo P, symbols modulo 71,680 and slots modulo 5,120,
+       with signed differences folded to ±P/2.
+     - ``time_wrap_pps``, ``dl_frame_wrap``
+   * - A full-band 14-symbol section was written one map entry at a time (about 3,850 cycles) while the
+       parser waited, so the 16 KB ingress store overflowed and late sections missed play-out.
+     - high
+     - The parser never waits. Each stream has its own record queue of 128 sections and its own writer,
+       and the map holds 16 PRBs per word with read-modify-write only at the edge words.
+     - ``dl_cplane_burst``
+   * - The packet FIFOs needed RAM written in the MAC clock and read in the core clock, which the
+       single-port and 1R1W macros cannot do, and a 64-bit single port needs over one access per cycle.
+     - high
+     - Small flop-based crossing FIFOs, and 16 KB frame stores in the core domain on 128-bit
+       single-port RAM (0.82 accesses per cycle).
+     - ``make elab`` (stores are RAM wrapper instances), ``dl_cplane_burst`` (line-rate bursts, no drop)
+   * - Weight writes went to the copy not selected, so after commits of A then B a one-antenna update
+       radiated {C0, A1..A7}, and after reset a partial write merged into uninitialized RAM.
+     - high
+     - The first write to a clean entry merges into the selected row, or zeros if never committed, and
+       writes the shadow. Later writes merge into the shadow.
+     - ``dl_beam_partial``, ``dl_beam_after_reset``
+   * - A reset of one domain flushed frames that held sequence IDs and were counted in flight, leaving a
+       sequence gap and an in-flight count that never fell, and a core reset left the MAC a frame
+       without ``tlast``.
+     - high
+     - Frames stay in the core-domain store until sent, IDs are stamped on the MAC side for completed
+       frames only, in-flight bytes follow the crossing FIFO's synchronized pointer, and a core reset
+       ends a TX frame with ``tlast`` and the error flag.
+     - ``reset_mac_traffic``, ``reset_core_traffic``
+   * - The MAC held ``tready`` low for 50 us with ten granted frames queued, all left late, and dropping
+       them would have left gaps in IDs assigned at grant.
+     - high
+     - A second window check at release from the store, frame by frame, with IDs stamped after it, and a
+       stated within-frame stall bound that the guard covers.
+     - ``ul_mac_stall``
+   * - A forward step of 10 us moved the head past a symbol with sections, whose PRBs were neither played
+       nor counted, and a backward step of 40 us played a symbol twice.
+     - high
+     - The head moves to the first symbol whose play-out start is ahead, never back onto one of the last
+       6 played, and passed-over symbols count their allocated PRBs missing.
+     - ``dl_step_forward``, ``dl_step_backward``
+   * - The token update (add rate, subtract departures, compare with the cap) took about 2.3 ns in a
+       single-cycle loop.
+     - medium
+     - One add and a mux per cycle, with the cap compare computed in parallel.
+     - Synthesis and timing at the slow corner (``make synth``), not yet run
+   * - Three full-size 40-slot targets, coverage and mutants would not fit the CI time at tens of kHz.
+     - medium
+     - One 40-slot run measures the three targets with both directions loaded, coverage reuses it and
+       mutants map to short tests.
+     - The full-size run is not yet built, so the simulation rate is not yet measured
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A mantissa width changed at run time applied at once, so captured 9-bit PRBs left as 12-bit
+       packets and DL frames already in flight were dropped as malformed.
+     - high
+     - ``CAR_CFG`` applies from slot s_w + 2. Messages, play-out and capture use the value of their own
+       slot, and each uplink packet carries the width of its capture.
+     - ``dl_width_change``, ``ul_width_change``
+   * - 64 sections per layer-symbol need one frame each, and a single writer at about 56 to 110 cycles
+       per section fell 33 us behind a line-rate burst and dropped queued sections.
+     - high
+     - Each stream has its own writer, map bank and queue of 128 records, so the 8 streams are written in
+       parallel.
+     - ``dl_cplane_64``
+   * - After a backward step the captured symbol index repeats, lands in the same buffer half, and its
+       packets mix two symbols and are sent twice.
+     - high
+     - Capture never takes a symbol index that is not ahead of the last captured one, and a step drops
+       and counts every queued uplink packet.
+     - ``ul_step_backward``
+   * - A beam written but not committed made the entry look written, so play-out read the never-written
+       selected copy and radiated power-up RAM contents.
+     - high
+     - A committed bit, set when the entry's first commit applies, and zeros for consumer reads and
+       first-write merges while it is clear.
+     - ``dl_beam_uncommitted``
+   * - A time step over a pending commit skipped its target boundary, leaving it pending for 2.56 s and
+       refusing every weight write meanwhile.
+     - medium
+     - A pending commit whose target lies behind the boundary slot applies at that boundary with the
+       late flag.
+     - ``dl_commit_step``

@@ -1,0 +1,684 @@
+Gascoyne-FH interface specification
+=====================================
+
+Gascoyne-FH connects one 25GbE MAC to the lower PHY of an 8T8R radio for two 100 MHz NR carriers at
+30 kHz subcarrier spacing (273 PRBs, 4 layers, 8 antennas each). In the downlink it receives control
+(C-plane) and user-plane (U-plane) messages, decompresses block floating point (BFP), buffers each
+layer by symbol, beamforms 4 layers onto 8 antennas and plays each symbol to the radio TX port inside
+its play-out window. In the uplink it combines 8 antennas into 4 layers per carrier, compresses, and
+sends U-plane packets in deadline order through a token-bucket shaper.
+
+This document fixes what is seen at the ports and registers. The register map and the configuration
+rules are in the companion document "Gascoyne-FH registers". Unit internals are in the design notes.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Ports
+   * - core
+     - ``i_clk``, 614.4 MHz (five times the sample rate)
+     - ``i_rst_n``
+     - APB4, radio TX and RX, radio timing, PPS and ToD, interrupt
+   * - MAC
+     - ``i_mac_clk``, 390.625 MHz
+     - ``i_mac_rst_n``
+     - MAC RX and MAC TX
+
+Both resets are synchronous and active low, and either can be asserted alone.
+
+- A reset of the MAC domain alone loses the beats held in the two clock-crossing FIFOs. An ingress frame
+  cut by it is rolled back and counted in ``RX_RESET_LOSS``. Egress frames that were not yet released
+  stay in the egress store and are sent after the reset. A frame that was partly released is lost and
+  counted in ``TX_RESET_LOSS``. Egress sequence counters restart at 0 after a MAC-domain reset only.
+- A reset of the core domain alone clears all configuration, time, tables and buffers. The MAC side
+  drops every frame that starts while the core side is in reset. A MAC TX frame in progress is ended at
+  once with ``tlast`` and ``tuser`` = 1, so the MAC discards it, and its sequence ID is not used.
+- No port accepts a transfer while the logic behind it is in reset. MAC RX beats are dropped, radio RX
+  ``tready`` is low, APB ``PREADY`` is low, and radio TX and MAC TX present nothing.
+- After a core reset the block is unlocked. Every window is closed, so messages are dropped and
+  counted, and nothing plays out until the first PPS.
+
+Air-interface figures
+---------------------
+
+All times inside the block are core cycles. One sample is 5 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Cycles
+   * - Symbol 1 to 13 of a slot (4,384 samples)
+     - 21,920
+   * - Symbol 0 of a slot (4,448 samples)
+     - 22,240
+   * - Slot (0.5 ms, 14 symbols)
+     - 307,200
+   * - Frame (10 ms, 20 slots)
+     - 6,144,000
+   * - Frame-ID period P (256 frames, 2.56 s)
+     - 1,572,864,000
+   * - 5 us deadline lead
+     - 3,072
+
+Time in the block ("now") is a cycle count in [0, P). The slot index is s = frame × 20 + subframe × 2 +
+slot, in [0, 5120), and the symbol index is n = s × 14 + k, in [0, 71680). The air time of symbol k of
+slot s is s × 307,200 + T(k), with T(0) = 0 and T(k) = 22,240 + (k − 1) × 21,920 for k ≥ 1. Every sum and
+difference of times is taken modulo P, of slot indices modulo 5,120 and of symbol indices modulo
+71,680. A time difference is folded into [−P/2, P/2) before it is compared. Nanosecond settings are
+converted to cycles once, when written, as floor(ns × 384 / 625).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Dir
+     - Domain
+     - Description
+   * - ``i_mac_rx_tvalid``, ``i_mac_rx_tlast``
+     - 1
+     - in
+     - MAC
+     - MAC receive beat and end of frame
+   * - ``i_mac_rx_tdata``
+     - 64
+     - in
+     - MAC
+     - receive data, byte lane 0 (bits 7:0) first on the wire
+   * - ``i_mac_rx_tkeep``
+     - 8
+     - in
+     - MAC
+     - valid byte lanes, contiguous from lane 0, all ones except at ``tlast``
+   * - ``i_mac_rx_tuser``
+     - 1
+     - in
+     - MAC
+     - frame bad (FCS or PHY error), valid at ``tlast``
+   * - ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``
+     - 1
+     - out
+     - MAC
+     - transmit beat and end of frame
+   * - ``o_mac_tx_tdata``, ``o_mac_tx_tkeep``
+     - 64, 8
+     - out
+     - MAC
+     - transmit data and byte lanes, same byte order as RX
+   * - ``o_mac_tx_tuser``
+     - 1
+     - out
+     - MAC
+     - at ``tlast``: frame cut by a core reset, to be discarded
+   * - ``i_mac_tx_tready``
+     - 1
+     - in
+     - MAC
+     - MAC accepts the beat
+   * - ``o_rtx_tvalid``, ``o_rtx_tlast``
+     - 1
+     - out
+     - core
+     - radio TX beat and end of carrier-symbol
+   * - ``o_rtx_tdata``
+     - 128
+     - out
+     - core
+     - 4 REs, RE k in bits 32k+31:32k, I in the low 16 bits, Q in the high 16 bits
+   * - ``o_rtx_tuser``
+     - 8
+     - out
+     - core
+     - bit 0 carrier, bits 3:1 antenna of lane 0, bits 7:4 symbol in slot
+   * - ``i_rtx_tready``
+     - 1
+     - in
+     - core
+     - lower PHY accepts the beat
+   * - ``i_rrx_tvalid``, ``i_rrx_tlast``, ``i_rrx_tdata``, ``i_rrx_tuser``
+     - 1, 1, 128, 8
+     - in
+     - core
+     - radio RX, same format as radio TX
+   * - ``o_rrx_tready``
+     - 1
+     - out
+     - core
+     - high whenever the core domain is out of reset
+   * - ``o_sym_strobe``
+     - 1
+     - out
+     - core
+     - one-cycle pulse at the air time of every symbol, while locked
+   * - ``o_sym_slot``, ``o_sym_num``
+     - 13, 4
+     - out
+     - core
+     - slot index and symbol in slot of the symbol that starts
+   * - ``i_pps``
+     - 1
+     - in
+     - async
+     - pulse per second from the board timing block
+   * - ``i_tod``
+     - 96
+     - in
+     - async
+     - time of the last PPS edge: seconds 95:48, nanoseconds 47:16, fraction 15:0
+   * - ``i_psel`` … ``o_pslverr``
+     - APB4
+     - 
+     - core
+     - register and weight access, 18-bit byte address, 32-bit data
+   * - ``o_irq``
+     - 1
+     - out
+     - core
+     - level interrupt, OR of enabled sticky status bits
+
+MAC ports
+~~~~~~~~~
+
+MAC RX has no ``tready`` because a MAC receive path cannot be stalled. Frames arrive without preamble and
+without FCS. The block accepts back-to-back frames at line rate, a beat every MAC cycle, with any idle
+gap including none. A frame whose ``tuser`` is set at ``tlast``, that does not fit in the ingress store,
+or that is longer than 9,022 bytes is dropped whole.
+
+MAC TX frames also carry no FCS. Once ``tvalid`` rises for a frame it stays high until ``tlast`` has been
+accepted. From the cycle in which the first beat of a frame is presented until its ``tlast`` is accepted,
+the MAC may hold ``tready`` low for at most 256 MAC cycles in total. While ``tvalid`` is low, between
+frames, ``tready`` may stay low for any time. The window guard must be at least 1,400 ns for the
+within-frame bound to be covered, and its reset value is 2,000 ns. ``tuser`` is 1 only at the ``tlast``
+of a frame cut by a core-domain reset.
+
+MAC addresses are sent with address bits 47:40 as the first byte on the wire.
+
+Radio ports
+~~~~~~~~~~~
+
+Both radio streams carry one packet per carrier-symbol, of prb × 24 beats, with ``tlast`` on the last
+beat. Inside a packet the order is subcarrier-major with antennas interleaved. Subcarrier j of the
+carrier (j = 12 × PRB + subcarrier in PRB) is two beats, antennas 0 to 3 and then 4 to 7, so
+``tuser[3:1]`` alternates between 0 and 4. In every symbol period carrier 0 comes first, then carrier 1.
+A disabled carrier has no packet.
+
+Radio TX starts the packets of symbol n at its play-out start, air time − playout, and must finish
+them by air time − 5 us. ``tvalid`` stays high from the first to the last beat of a packet unless the
+PHY holds ``tready`` low. A packet that is not finished by its deadline still completes, with
+``tlast``, and is counted as an underrun.
+
+Radio RX delivers uplink symbol n, both carriers, starting between air(n + 1) and air(n + 1) + 4,096
+cycles, where air(n + 1) is the air time of the next symbol. Beats of one carrier-symbol may have idle
+cycles between them, but the packet of carrier 1 must follow the one of carrier 0. ``tuser[7:4]`` must
+equal the symbol number of n. A packet whose symbol does not match, or that arrives outside that window,
+is discarded and counted in ``UL_SYM_DISCARD``.
+
+Radio timing
+~~~~~~~~~~~~
+
+``o_sym_strobe`` pulses for one cycle in the cycle in which "now" equals the air time of a symbol, with
+that symbol's slot index and number on ``o_sym_slot`` and ``o_sym_num``. It is low while unlocked.
+
+PPS and time of day
+~~~~~~~~~~~~~~~~~~~
+
+``i_tod`` holds the time of the most recent PPS rising edge and must be stable from 100 ns before the
+edge until 2 us after it. The block samples ``i_pps`` through a two-flop synchronizer and captures
+``i_tod`` a fixed number of cycles after the synchronized edge. At the PPS edge the expected position
+is frame (seconds × 100) mod 256, cycle 0 of that frame, plus floor(ns × 384 / 625) cycles. The time
+base accounts for its own synchronizer latency, so "now" equals that position at the edge.
+
+- ``i_pps`` must stay high and low for at least 2 core cycles each. A PPS is ignored when its
+  nanoseconds are 10^9 or more, when it comes fewer than 14 cycles after the previous accepted one, or
+  when ``i_pps`` is already high as the core reset ends.
+- The first PPS after reset loads the position and locks the block (``IRQ_STATUS.LOCK``).
+- A later PPS whose expected position differs from "now" by at most 4 cycles (modulo P) changes
+  nothing. The PPS at the frame-ID wrap, every 64 s, is such a PPS.
+- A larger difference is a time step. The position is reloaded, ``TIME_STEP`` counts and
+  ``IRQ_STATUS.TIME_STEP`` is set. The units react as described under "Time steps".
+
+APB4
+~~~~
+
+PCLK is the core clock. Every access takes at least one wait state, so ``PREADY`` is low in the first
+cycle of the access phase. Register reads return data registered in the cycle ``PREADY`` is high. Weight
+accesses wait for a free cycle of the weight store and can take tens of cycles. ``PSLVERR`` is set with
+``PREADY`` for an unmapped or misaligned address, a write whose ``PSTRB`` is not all ones, a write to a
+read-only register, a commit target of 5,120 or more, and a weight write or commit while a commit of
+that direction is pending. An access with ``PSLVERR`` changes nothing. A rejected configuration write
+ends without ``PSLVERR``, and its reason is in ``STATUS``. ``PPROT`` is ignored.
+
+Framing
+-------
+
+Every message is one Ethernet frame and carries one section. The frame is, in order: destination MAC
+address (6 bytes), source MAC address (6), an optional 802.1Q tag (TPID 0x8100 and TCI, 4 bytes), the
+Ethertype (2, from ``ETH_CFG``, default 0x88B5), the 16-byte message header, and the payload. Fields are
+big-endian. Frames shorter than 60 bytes are padded with zero bytes to 60. The frame length must equal
+max(60, header + payload) exactly.
+
+.. list-table:: Message header
+   :header-rows: 1
+
+   * - Byte
+     - Bits
+     - Field
+     - Values
+   * - 0
+     - 7:4
+     - version
+     - 1
+   * - 0
+     - 3:0
+     - message type
+     - 0 DL C-plane, 1 UL C-plane, 2 DL U-plane, 3 UL U-plane
+   * - 1
+     - 7:3
+     - reserved
+     - 0
+   * - 1
+     - 2
+     - carrier
+     - 0, 1
+   * - 1
+     - 1:0
+     - layer
+     - 0 to 3
+   * - 2
+     - 7:0
+     - sequence ID
+     - per stream and message type, modulo 256
+   * - 3
+     - 7:0
+     - frame
+     - 0 to 255
+   * - 4
+     - 7:4
+     - subframe
+     - 0 to 9
+   * - 4
+     - 3:0
+     - slot
+     - 0, 1
+   * - 5
+     - 7:4
+     - start symbol
+     - 0 to 13
+   * - 5
+     - 3:0
+     - symbol count
+     - 1 to 14, start + count ≤ 14; 1 in U-plane messages
+   * - 6 to 7
+     - 15:12
+     - reserved
+     - 0
+   * - 6 to 7
+     - 11:0
+     - section ID
+     - any
+   * - 8 to 9
+     - 15:0
+     - start PRB
+     - 0 to 272
+   * - 10 to 11
+     - 15:0
+     - PRB count
+     - 1 to 273, start + count ≤ the carrier's prb
+   * - 12
+     - 7:0
+     - compression width
+     - 8 to 16, equal to the carrier's width for that slot
+   * - 13
+     - 7:0
+     - reserved
+     - 0
+   * - 14 to 15
+     - 15:10
+     - reserved
+     - 0
+   * - 14 to 15
+     - 9:0
+     - beam ID
+     - 0 to 1,023 in C-plane messages, 0 in U-plane messages
+
+The stream of a message is carrier × 4 + layer. C-plane messages have no payload. The payload of a
+U-plane message is PRB count PRBs in ascending order from the start PRB, all of the start symbol.
+
+BFP PRB layout
+~~~~~~~~~~~~~~
+
+At width w < 16 a PRB is 1 + 3w bytes: an exponent byte (bits 7:4 zero, bits 3:0 the exponent e), then
+24 mantissas of w bits as one bit string, most significant bit first, in the order I0, Q0, I1, Q1, …,
+I11, Q11 for subcarriers 0 to 11. At w = 16 a PRB is 24 big-endian 16-bit samples, 48 bytes, with no
+exponent byte. At w = 9 a PRB is 28 bytes and a full layer-symbol is 7,644 bytes.
+
+Decompression gives sample = m × 2^e saturated to 16 bits, with m the sign-extended w-bit mantissa. An
+exponent above 16 − w makes the frame malformed for counting, but its samples are still used,
+saturated.
+
+Compression of the 24 values v of a PRB at w < 16 uses b(v), the smallest b with −2^(b−1) ≤ v ≤ 2^(b−1)
+− 1, and e = max(0, max b(v) − w). Each mantissa is (v + 2^(e−1)) >> e, arithmetic shift, with no
+rounding term when e = 0, saturated to the w-bit range. Compression therefore rounds to nearest, never
+wraps, and never turns a PRB with a non-zero sample into all zeros. At w = 16 the samples are sent as
+they are.
+
+Downlink
+--------
+
+Receive checks
+~~~~~~~~~~~~~~
+
+A received frame is checked whole before any of it is used. The checks run in this order, and the first
+that fails decides the outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Outcome
+     - Counter
+   * - bad at the MAC (``tuser``)
+     - frame dropped
+     - ``MAC_ERROR``
+   * - ingress store full, or frame over 9,022 bytes
+     - frame dropped
+     - ``ING_DROP``
+   * - Ethertype (after an optional tag) not ``ETH_CFG``'s
+     - frame dropped
+     - ``NOT_FOR_US``
+   * - stream byte not a valid stream, or message type 3 (UL U-plane) received
+     - frame dropped
+     - ``MALFORMED``
+   * - header field out of range, reserved bit set, width not the carrier's, length not exact, or U-plane
+       symbol count not 1
+     - frame dropped
+     - per-stream ``MALFORMED``
+   * - carrier disabled or layer ≥ the carrier's layers, for the message's slot
+     - frame dropped
+     - ``NOT_FOR_US``
+   * - sequence ID not the expected one
+     - frame accepted, gap counted, expectation resynchronized
+     - per-stream ``SEQ_GAP_C`` or ``SEQ_GAP_U``
+
+The expected sequence ID is the last accepted one plus 1, kept separately for every stream and each of
+DL C-plane, DL U-plane and UL C-plane. A gap adds (received − expected) mod 256 to its counter. The
+first message of a stream after reset only sets the expectation. A dropped frame leaves the expectation
+unchanged. The arrival time of a frame is "now" when its last byte has been written into the ingress
+store, a few cycles after ``tlast`` on MAC RX, and every window test uses it.
+
+Sections
+~~~~~~~~
+
+Each direction keeps the sections of two slots: the slot its consumer is in (play-out for DL, capture
+for UL) and the next one. A C-plane message is a section for the symbols start … start + count − 1 of
+one stream. It is accepted whole or rejected whole, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rejection
+     - Counter
+   * - the record queue of its stream is full (128 records)
+     - ``CPLANE_DROP`` (DL) or ``UL_CPLANE_DROP`` (UL)
+   * - slot not the consumer's slot or the next, or arrival before air(first symbol) − open
+     - ``DL_REJ_SLOT`` or ``UL_REJ_SLOT``
+   * - arrival after air(first symbol) − close
+     - ``DL_REJ_LATE`` or ``UL_REJ_LATE``
+   * - PRB range past the carrier's prb, or width not the carrier's, for that slot
+     - ``DL_REJ_RANGE`` or ``UL_REJ_RANGE``
+   * - any of its PRBs already allocated in any of its symbols
+     - ``DL_REJ_OVERLAP`` or ``UL_REJ_OVERLAP``
+   * - 64 sections already accepted in one of its layer-symbols
+     - ``DL_REJ_FULL`` or ``UL_REJ_FULL``
+
+Open and close are ``WIN_DL`` for the downlink and ``WIN_UL`` for the uplink. Any rejection also sets
+``IRQ_STATUS.SECT_REJECT``. The streams are written in parallel, so sections of different streams are
+independent. Sections of one stream are taken in arrival order, and two that overlap are settled by that
+order: the first is accepted and the second rejected. An accepted section is in the table within
+4,000 cycles of its arrival while its stream has at most 64 sections queued.
+
+U-plane reception
+~~~~~~~~~~~~~~~~~
+
+Each DL stream has a ring of 6 symbols. A PRB of symbol m, carried in a DL U-plane message, is kept
+exactly when all of these hold; otherwise it is dropped and counted once, per PRB, in the first
+counter that applies:
+
+- the block is locked, and the frame arrived at or after air(m) − open (else ``EARLY``);
+- the frame arrived at or before air(m) − close (else ``LATE``);
+- m is one of the 6 symbols from the play-out head on, and its ring slot is not still held by another
+  symbol, for example one that completed late (else ``EARLY``);
+- the PRB has not been kept already for symbol m (else ``DUPLICATE``).
+
+U-plane data may arrive before the section that names it, in any order within the window. What is
+played is decided at play-out time.
+
+Play-out
+~~~~~~~~
+
+Play-out of symbol m starts when "now" reaches air(m) − playout. Carrier 0's packet comes first, then
+carrier 1's. For each PRB of the carrier and each layer l:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section allocates the PRB
+     - PRB received
+     - Layer input
+     - Counter
+   * - yes
+     - yes
+     - the received samples
+     - 
+   * - yes
+     - no
+     - zero
+     - ``MISSING`` of the stream, once per PRB
+   * - no
+     - yes
+     - zero
+     - ``UNSCHEDULED`` of the stream, once per PRB
+   * - no
+     - no
+     - zero
+     - 
+
+Every PRB named by an accepted section is therefore played exactly once or counted missing and
+zero-filled. Layers at or above the carrier's layers contribute zero. The weight of layer l for antenna
+a is word a of the row of the section's beam ID, in the weight bank selected for that slot. Each output
+RE is
+
+  y[a] = sat16((Σ_l x_l × w_l[a] + 2^14) >> 15)
+
+for the real and imaginary parts, with complex products R = xr·wr − xi·wi and I = xr·wi + xi·wr. Samples
+and weights are Q1.15, products are exact, sums are kept at full precision, and the one rounding is
+round half up followed by saturation to 16 bits.
+
+A carrier-symbol that is not finished at air(m) − 3,072 is counted in ``UNDERRUN`` and sets
+``IRQ_STATUS.UNDERRUN``. It still completes with ``tlast``. Its ring slot is freed when it completes.
+
+Uplink
+------
+
+Capture and combining
+~~~~~~~~~~~~~~~~~~~~~
+
+For each carrier-symbol received on radio RX and each layer l below the carrier's layers, the layer
+sample of subcarrier j is
+
+  z[l] = sat16((Σ_a x_a × w_l[a] + 2^14) >> 15), a = 0 … 7,
+
+with the same arithmetic as the downlink and w_l the UL weight row of the beam of layer l's UL section
+for that PRB. PRBs with no UL section are not sent. Each PRB of each layer is compressed at the
+carrier's width for that slot. The block holds two symbols, so uplink symbol n's data must be sent
+before symbol n + 2 is captured, which the transmit window limit in "Gascoyne-FH registers" ensures.
+
+Packets
+~~~~~~~
+
+When the capture of carrier-symbol (c, n) starts, the accepted UL sections of every layer of c for n
+become packets. A section is sent as packets of at most k PRBs, where k depends on the MTU and the width:
+
+.. list-table:: PRBs per packet (k)
+   :header-rows: 1
+
+   * - Width
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+   * - MTU 1,500
+     - 59
+     - 53
+     - 47
+     - 43
+     - 40
+     - 37
+     - 34
+     - 32
+     - 30
+   * - MTU 9,000
+     - 273
+     - 273
+     - 273
+     - 264
+     - 242
+     - 224
+     - 208
+     - 195
+     - 187
+
+k is the largest count for which 16 + k × PRB bytes fits in the MTU. A packet of section S with p
+PRBs is a UL U-plane message: stream of the layer, frame, subframe, slot and start symbol of n, symbol
+count 1, S's section ID, its first PRB and p, the width, beam ID 0, and the p compressed PRBs. The frame
+is L = 14 + 4 (if tagged) + 16 + p × PRB bytes, padded to 60.
+
+The packets of one stream and symbol leave in section arrival order and, within a section, in PRB
+order. Across streams the packet with the earliest deadline goes first among those whose PRBs have all
+been captured. Equal deadlines are served round-robin over the streams, so the order between them is
+free.
+
+The deadline of a packet of symbol n is air(n + 1) + txwin. A packet is dropped, and counted in the
+stream's ``TX_DROP_GRANT``, when at the time it would be sent the projected end of its last byte, now +
+cycles(bytes ahead of it + L + 24) + guard, is past the deadline, where cycles(b) = ceil(b × 0.196608) is
+the time of b bytes at 25 Gb/s. The egress store checks the same again when it releases the frame to
+the MAC, now + cycles(L + 24) + guard, and drops a late frame whole, counted in ``TX_DROP_RELEASE``. A
+dropped packet takes no sequence ID. No packet leaves after its deadline as long as the MAC keeps the
+within-frame stall bound.
+
+Sequence IDs of UL U-plane messages are consecutive per stream modulo 256, starting at 0 after a
+MAC-domain reset, because an ID is taken only by a frame that completes at the MAC without the error
+flag.
+
+Shaper
+~~~~~~
+
+A token bucket limits the egress. Tokens accrue every core cycle at floor(rate_mbps × 10,240 / 3) ×
+2^−24 bytes up to the bucket size and are spent as beats leave the MAC port, 8 bytes per beat. A packet
+of L bytes is sent only if the tokens minus the bytes in flight, rounded up to whole beats, cover ceil(L
+/ 8) × 8 bytes. For every interval of length t, the bytes that leave the MAC TX port (``tkeep`` bytes)
+are at most rate × t + bucket.
+
+Beam weights
+------------
+
+The weights are written through APB into a shadow bank and become active at a slot boundary of their
+consumer, play-out for the downlink and capture for the uplink. Each direction holds, per carrier and
+beam ID, two copies of the 8-antenna row and three state bits: select, dirty and committed.
+
+- A write to a clean entry copies the selected row (zeros if the entry was never committed), replaces
+  the written antenna word, stores the result in the other copy and marks the entry dirty. Later writes
+  to a dirty entry change that shadow row.
+- A read returns the shadow row's word of a dirty entry, else the selected row's (zeros if never
+  committed).
+- Play-out and capture always read the selected row and read zeros while the entry has never been
+  committed. A written but uncommitted beam therefore plays zeros, never old or uninitialized weights.
+- ``BEAM_COMMIT`` (or ``UL_BEAM_COMMIT``) with target slot t makes the commit pending. At the consumer's
+  boundary into slot s, a pending commit whose target t is s or lies up to 2,559 slots before s is
+  applied: every dirty entry selects its shadow row, becomes committed and clean, all in the one cycle
+  of the boundary. If s ≠ t the commit is late and ``IRQ_STATUS.DL_LATE_COMMIT`` (or ``UL_LATE_COMMIT``)
+  is set. A commit written at or after its target boundary, or whose target boundary was skipped by a
+  time step, therefore applies at the next boundary with the late flag.
+- The DL boundary into slot s is the cycle in which play-out of symbol 0 of slot s starts. The UL
+  boundary is the cycle in which capture of symbol 0 of slot s starts. A commit whose APB write completes
+  in the cycle of a boundary, or later, is judged at the next boundary.
+- While a commit is pending, weight writes and another commit of that direction end with ``PSLVERR``
+  (reason ``COMMIT_PENDING``, ``IRQ_STATUS.COMMIT_ERR``). Weight reads are allowed.
+- A weight write waits for free cycles of the weight store, because play-out and capture reads come
+  first. Writes of different antennas of one entry apply in APB order.
+
+Configuration changes
+---------------------
+
+A ``CAR_CFG`` write made while the time base is in slot s_w applies to the messages, play-out and
+capture of slots s_w + 2 and later. Earlier slots keep the previous value, so frames and captured PRBs
+already in flight keep their width, and each uplink packet carries the width its PRBs were captured
+with. Before the block locks, a ``CAR_CFG`` write applies at once. The other registers apply as soon as
+their group is written.
+
+Time steps
+----------
+
+On a time step every unit finishes the symbol it is playing or capturing.
+
+- Play-out moves its head to the first symbol whose play-out start is still ahead. It never moves back
+  onto one of the last 6 symbols played, so after a small backward step it waits instead of playing a
+  symbol twice. Every symbol passed over counts its allocated PRBs as ``MISSING``, per stream, where
+  its slot is still in the section table. Ring slots that no longer map to the new head are emptied.
+- Section slots whose tags no longer match the consumer's slot or the next read as empty.
+- Capture never captures a symbol index that is not ahead of the last one it captured. All queued
+  uplink packets are dropped and counted in ``STEP_DISCARD``.
+- A pending beam commit whose target was passed applies at the next boundary with the late flag.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Beam commit write completing before, in, or after the boundary cycle of its target slot
+     - before: applied at that boundary; in or after: applied at the next boundary, late flag set
+   * - Weight write or second commit while a commit is pending
+     - ``PSLVERR``, nothing changes
+   * - APB weight write against play-out or capture reads
+     - the reads go first, the write waits (``PREADY`` low)
+   * - C-plane section against the play-out start of its first symbol
+     - a section arriving after air − close is rejected late; one accepted in time is in the table
+       before play-out starts, by the close − playout rule
+   * - Duplicate PRB
+     - the first kept copy wins, later ones are dropped and counted
+   * - U-plane PRB before its C-plane section
+     - kept if its window and ring allow, played if the section arrives in time
+   * - Two sections of one stream that overlap
+     - the earlier arrival wins, the later one is rejected
+   * - Two uplink packets with equal deadlines
+     - round-robin over streams, order free
+   * - ``CAR_CFG`` write while earlier slots still use the old value
+     - slots before s_w + 2 keep the old value
+   * - ``CAR_CFG`` write to a carrier whose previous change has not yet taken effect
+     - the access waits with ``PREADY`` low, up to about 3 slots, until the previous change applies
+   * - PPS at the frame-ID wrap
+     - not a time step
+
+Interrupt
+---------
+
+``o_irq`` is the OR of ``IRQ_STATUS`` bits that are set in ``IRQ_ENABLE``. Status bits are sticky and
+cleared by writing 1. The bits and the counters are listed in "Gascoyne-FH registers".
