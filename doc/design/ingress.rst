@@ -1,0 +1,252 @@
+Ingress
+=======
+
+``gfh_ingress`` takes frames from the MAC RX port, carries them into the core domain, holds each frame
+in a 16 KB store until it is complete and good, checks it whole and then routes it. C-plane messages
+leave as section records, DL U-plane payload goes to ``gfh_bfp_decomp``, and everything else is
+dropped and counted. It has these parts:
+
+- ``gfh_ing_mac_side`` registers the MAC RX port and writes whole frames into the crossing FIFO.
+- ``gfh_async_fifo`` (16 beats) carries beats of {data, keep, last, err}, 74 bits, into the core
+  domain.
+- ``gfh_ing_store`` packs two beats into each 128-bit word of the frame store (one ``gfh_ram_sp`` of
+  1,024 × 128 bits), commits or rolls back each frame at its last beat, and queues the committed ones
+  in a side FIFO (one ``gfh_ram_1r1w`` of 256 entries) with their length and arrival time.
+- ``gfh_ing_fetch`` reads committed frames word by word into a 4-word queue.
+- ``gfh_ing_parser`` collects the header words of each frame, hands them to the checks and then
+  streams the payload of an accepted DL U-plane frame or skips the rest of the frame.
+- ``gfh_ing_check`` checks and classifies every frame in five pipeline stages.
+- ``gfh_ing_seq`` keeps the expected sequence ID of every stream and plane.
+
+Types shared by these modules are in ``gfh_ing_pkg``. The decompressor is described at the end.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Use
+   * - ``i_mac_rx_*``
+     - AXI4-Stream without ``tready``, registered on entry. ``tkeep`` is used on the ``tlast`` beat
+       only, and must be all ones on other beats.
+   * - ``o_cp_valid``, ``o_cp_ul``, ``o_cp_rec``
+     - one-cycle pulse per accepted C-plane message, no backpressure. ``o_cp_ul`` marks UL C-plane.
+   * - ``o_up_*``, ``i_up_ready``
+     - valid/ready. Payload bytes of one accepted DL U-plane message, first byte in ``[7:0]``,
+       ``o_up_bytes`` valid bytes (1 to 8). The context (stream, symbol index, start PRB, PRB count,
+       width, arrival) is valid with ``o_up_first`` and held until the next message starts.
+   * - ``i_exp_ovf``, ``i_exp_ovf_stream``
+     - one pulse per DL U-plane frame whose exponent overflows, counted in that stream's
+       ``MALFORMED``
+   * - ``o_cnt_inc``, ``o_irq_evt``
+     - registered, see the counter table
+
+MAC side
+--------
+
+The MAC side has no stall. A frame is written into the crossing FIFO only if its first beat finds the
+FIFO open. The FIFO closes only while one of its sides is in reset or still completing the reset
+handshake, and it then loses what it holds, so the rest of a frame that meets a closed FIFO is dropped
+up to its ``tlast``. The core side takes one beat per core cycle against 0.64 per core cycle at line
+rate, so the FIFO never fills in operation. An assertion checks this.
+
+Frame store
+-----------
+
+Every frame starts at a word boundary. Beat 2n of a frame goes to the low half of word n and beat
+2n + 1 to the high half, so frame byte 16n + i sits at bits ``[8i +: 8]`` of word n. A word is written
+when its high half arrives or at ``tlast``. Writes have priority on the single RAM port. At line rate
+they take about one cycle in three, and the parser reads in the others.
+
+The write pointer runs ahead of a commit pointer. At ``tlast`` the frame is:
+
+- dropped as ``MAC_ERROR`` if ``tuser`` is set,
+- dropped as ``ING_DROP`` if a word found the store full (the write pointer 1,024 words ahead of the
+  parser's release pointer), if it is longer than 9,022 bytes, or if the side FIFO has no room,
+- otherwise committed: the commit pointer moves to the end of the frame and the side FIFO gets the
+  word count, the byte length and ``now`` of the cycle in which the last word is written.
+
+A dropped frame is rolled back by moving the write pointer back to the commit pointer. The length limit
+is checked on a beat count, so that it is a compare against constants: 1,127 full beats and up to 6
+bytes in the last beat. ``IRQ_ING_DROP`` is raised with either drop.
+
+The side FIFO holds up to 256 frames, enough for a store full of minimum-size frames. Its RAM output
+register holds the head entry, so an entry can be read in every cycle.
+
+Parser
+------
+
+The fetch unit reads the words of each committed frame in order, one read per cycle when the RAM port
+is free and the 4-word queue has room. Every read word is released to the store at once, so a long
+frame frees its space as it is parsed.
+
+The parser works on the queue head in four modes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Action
+   * - header
+     - pops the header words: 2 for an untagged frame (bytes 0 to 31), 3 for a tagged one, or fewer
+       if the frame ends. The words go to the checks with the length and arrival time.
+   * - wait
+     - entered only for a DL U-plane message type with words left. Waits for the decision of the
+       checks.
+   * - stream
+     - emits the payload, 8 bytes per cycle from a half word, until the payload length is reached
+   * - discard
+     - pops the rest of a frame, one word per cycle
+
+The payload starts at byte 30 (word 1, lane 14) untagged and at byte 34 (word 2, lane 2) tagged.
+The first beat carries 2 or 6 bytes and every later beat up to 8 from one half word, so four shifts
+cover every beat. Padding after the payload is skipped. When the streamer has popped the frame's last
+word, the parser already collects the next header while the streamer finishes.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P1
+     - tag detection, Ethertype compare, header alignment, length against 14/18 and 30/34 bytes
+   * - P2
+     - field ranges, reserved bits, message type, frame × 20, subframe × 2 + slot, PRB bytes of the
+       width, start + count
+   * - P3
+     - slot index, payload length = PRB count × PRB bytes
+   * - P4
+     - ``car_cfg_for_slot`` of the message's carrier and slot, expected length max(60, header +
+       payload), symbol index = slot × 14 + start symbol
+   * - P5
+     - classification, decision for a waiting parser, record fields
+
+The classification follows the receive checks of the specification. The carrier's range and width are
+checked only while the carrier is enabled, because every message for a disabled carrier would
+otherwise fail the range check and never reach the not-for-us outcome. A frame too short to hold its
+Ethertype is not for us. One that holds the Ethertype but not the whole message header is counted in
+the global ``MALFORMED``.
+
+The sequence state (24 entries of a valid bit and an expected ID) is read and written in the cycle
+after P5, for accepted frames only. Two accepted frames are at least two cycles apart, so no bypass is
+needed.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counted when
+   * - ``RX_FRAMES``
+     - a frame is committed into the store
+   * - ``MAC_ERROR``
+     - ``tuser`` is set at ``tlast`` (takes precedence over a store drop of the same frame)
+   * - ``ING_DROP``
+     - store full, side FIFO full, or over 9,022 bytes
+   * - ``RX_RESET_LOSS``
+     - a frame partly in the store is cut by a MAC-domain reset
+   * - ``NOT_FOR_US``
+     - other Ethertype, disabled carrier or layer
+   * - ``MALFORMED``
+     - stream byte reserved bits set, message type 3 or above 3, header cut short by the frame length
+   * - per-stream ``MALFORMED`` (DL)
+     - a DL C-plane or DL U-plane check fails, and once per DL U-plane frame with an exponent overflow
+       (both can add in one cycle)
+   * - per-stream ``MALFORMED`` (UL)
+     - a UL C-plane check fails
+   * - ``SEQ_GAP_C``, ``SEQ_GAP_U`` (DL), ``SEQ_GAP_C`` (UL)
+     - (received − expected) mod 256 on an accepted frame
+
+Frames that the MAC side drops while the core side is in reset are not counted, because the core's
+counters are cleared by that reset.
+
+Resets
+------
+
+MAC domain alone
+  The crossing FIFO loses its beats. The store sees the MAC reset flag of the FIFO, rolls back the
+  frame it was writing and counts it in ``RX_RESET_LOSS``. Frames entirely inside the FIFO are lost
+  without a count. After the reset the first beat is taken as the start of a frame. The MAC side takes
+  beats again about 9 MAC cycles after its reset ends, and a frame that starts earlier is dropped
+  whole.
+
+Core domain alone
+  The store, queues, sequence state and decompressor are cleared. The MAC side sees the core's reset
+  flag through the FIFO, drops the frame in progress from that beat to its ``tlast`` and drops every
+  frame that starts before the FIFO has reopened, about 9 core cycles after the core reset ends. The
+  head of a cut frame was in the FIFO or the store, both of which the reset empties, so no error beat
+  is needed to close it.
+
+The crossing FIFO restarts both pointers together. A side coming out of reset raises a request flag
+and holds its pointer at zero. The flag drops once the peer has echoed it and the peer pointer is seen
+at zero, and the side then waits for the echo to fall before it moves. Pointers pass one register
+more than the flags, so a pointer jump caused by a peer reset is never used before the flag that
+announces it.
+
+Latencies and figures
+---------------------
+
+Measured in simulation with the 390.625 MHz MAC clock and the 614.4 MHz core clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - MAC ``tlast`` beat to commit (arrival time)
+     - about 6 core cycles
+   * - commit to ``o_cp_valid``
+     - 13 cycles
+   * - commit to the first decompressed word of a DL U-plane message
+     - 20 cycles
+   * - 60-byte frames back to back, a beat every MAC cycle (2,000 C-plane, 1,000 U-plane)
+     - no drop, store fill at most 5 words
+   * - 1,486-byte frames back to back, jitter buffer ready 70 % of cycles
+     - no drop, store fill at most 94 words
+   * - full store (1,011 words of 1,486-byte frames) to empty
+     - 2,066 cycles
+   * - parser drain rate
+     - 8 bytes per cycle streamed, 16 bytes per cycle skipped
+
+BFP decompressor
+----------------
+
+``gfh_bfp_decomp`` turns the payload byte stream into ``dl_uword_t`` words of 4 REs. Each word needs
+a chunk of w bytes (eight w-bit mantissas), and the first word of a PRB also takes the exponent byte
+in front of it, so a word consumes w + 1, w or w bytes, and 16 each at w = 16.
+
+Input bytes go into a 32-byte ring at the write pointer. A beat is taken while the ring holds at most
+24 bytes and the 4-entry context queue has room, whatever the state of the output. A word is issued
+when the ring holds the bytes it needs. Since a word takes at least 8 bytes and at most one word issues
+per cycle, the ring never holds more than 23 bytes while the output is ready, so the input is never
+stalled then. Issue has the frame context at the head of the context queue, counts words and PRBs,
+and pops the context after the last word of the frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - issue
+     - bytes available, read pointer advance, 24-byte window (three 8-byte groups from the read
+       pointer) captured from the ring
+   * - S2
+     - shift by 0 to 8 bytes to the chunk, exponent byte taken or held for words 1 and 2
+   * - S3
+     - eight w-bit fields selected by width and sign-extended, overflow flag e > 16 − w
+   * - S4
+     - m shifted left by e to 31 bits and saturated to 16, into the output or skid register
+
+The window is captured in the issue cycle because the ring bytes it frees may be rewritten from the
+next cycle on. The pipeline stops as a whole only when the skid register behind the output register is
+full, so its enable comes from a flop. A word appears 4 cycles after it issues, and it issues in the
+cycle after its last byte is taken. Every width from 8 to 16 was run at 8 input bytes per cycle with
+the output always ready, and ``o_ready`` stayed high. ``o_exp_ovf`` pulses once per frame, with the
+first word whose exponent overflows.
