@@ -393,14 +393,16 @@ that fails decides the outcome.
    * - ingress store full, or frame over 9,022 bytes
      - frame dropped
      - ``ING_DROP``
-   * - Ethertype (after an optional tag) not ``ETH_CFG``'s
+   * - frame too short to hold its Ethertype, or Ethertype (after an optional tag) not ``ETH_CFG``'s
      - frame dropped
      - ``NOT_FOR_US``
-   * - stream byte not a valid stream, or message type 3 (UL U-plane) received
+   * - frame too short to hold the message header, stream byte not a valid stream, or message type 3
+       (UL U-plane) or above received
      - frame dropped
      - ``MALFORMED``
-   * - header field out of range, reserved bit set, width not the carrier's, length not exact, or U-plane
-       symbol count not 1
+   * - header field out of range, reserved bit set, length not exact, U-plane symbol count not 1, or,
+       while the carrier is enabled for the message's slot, PRB range past its prb or width not its
+       width
      - frame dropped
      - per-stream ``MALFORMED``
    * - carrier disabled or layer ≥ the carrier's layers, for the message's slot
