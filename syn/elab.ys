@@ -1,4 +1,4 @@
-read_slang -F rtl/gfh.f --top gfh_top
+read_slang -DSYNTHESIS -F rtl/gfh.f --top gfh_top
 hierarchy -check -top gfh_top
 proc
 opt_clean

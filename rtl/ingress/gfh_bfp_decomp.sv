@@ -31,7 +31,6 @@ module gfh_bfp_decomp
   localparam int unsigned RING_BYTES = 32;
   localparam int unsigned RING_PTR_W = 5;
   localparam int unsigned RING_CNT_W = RING_PTR_W + 1;
-  localparam int unsigned RING_GROUPS = RING_BYTES / 8;
   localparam int unsigned WIN_BYTES = 24;  // three groups of eight around the read pointer
   localparam int unsigned CHUNK_BYTES = 16;  // mantissas of one output word, w bytes
   localparam int unsigned CTX_DEPTH = 4;
@@ -180,7 +179,7 @@ module gfh_bfp_decomp
   always_ff @(posedge i_clk) begin
     if (issue) begin
       for (int i = 0; i < WIN_BYTES; i++) begin
-        s1_win_r[i] <= ring_r[8*((32'(rd_ptr_r[4:3])+i/8)%RING_GROUPS)+i%8];
+        s1_win_r[i] <= ring_r[{rd_ptr_r[4:3] + 2'(i / 8), 3'(i % 8)}];
       end
       s1_fine_r        <= rd_ptr_r[2:0];
       s1_has_exp_r     <= (word_r == 2'd0) && !head.raw;
