@@ -27,7 +27,7 @@ eight lanes.
 ==================== ===================== ========================================
 Store                Shape                 Contents
 ==================== ===================== ========================================
-record queue         128 x 70 bits         queued sections, plus one head register
+record queue         128 x 70 bits         queued sections, 128 at most
 allocation rows      28 x 273 bits         one row per buffer and symbol
 map                  504 x 176 bits        18 words per row, 16 ``{alloc, beam_id}``
 section list (UL)    1,792 x 40 bits       64 ``ul_sect_t`` per row, arrival order
@@ -61,30 +61,33 @@ the old slot, which the ports no longer answer for (see Read ports).
 Arrival checks
 --------------
 
-``gfh_sect_admit`` tests every record in a fixed order, and the first test that fails gives the
-reason. The last three tests run in the lane when the record leaves its queue. Each rejected
-section adds one to its counter and pulses ``IRQ_SECT_REJECT``.
+Every record is judged in a fixed order, and the first test that fails gives the outcome. Tests 2
+to 5 run in ``gfh_sect_admit``, which takes one record a cycle and needs 7 cycles. Test 1 is
+applied as the record leaves it, and tests 6 to 8 run in the lane when the record leaves its
+queue. Each rejected section adds one to its counter and pulses ``IRQ_SECT_REJECT``.
 
-===== ================================================================== ===================
+===== ================================================================== ========================
 Order Test                                                               Outcome
-===== ================================================================== ===================
-1     time base not locked                                               ``*_REJ_LATE``
-2     ``i_cons_valid`` low, or slot not ``c`` or ``c + 1``               ``*_REJ_SLOT``
+===== ================================================================== ========================
+1     the stream's queue holds 128 records                               dropped, ``C_CPLANE_DROP``
+                                                                         or ``C_UL_CPLANE_DROP``
+2     time base not locked, ``i_cons_valid`` low, slot not ``c`` or      ``*_REJ_SLOT``
+      ``c + 1``, or arrival before ``air - open``
 3     arrival after ``air - close``                                      ``*_REJ_LATE``
-4     arrival before ``air - open``                                      ``*_REJ_SLOT``
-5     empty PRB or symbol range, ``start_sym + num_sym > 14``,           ``*_REJ_RANGE``
+4     empty PRB or symbol range, ``start_sym + num_sym > 14``,           ``*_REJ_RANGE``
       ``start_prb + num_prb`` past the carrier's ``prb``, or width not
       the carrier's, both taken with ``car_cfg_for_slot`` for the slot
-6     lane queue full                                                    dropped, see below
-7     slot no longer ``c`` or ``c + 1`` when the lane takes the record   ``*_REJ_SLOT``
-8     a PRB of the range already allocated in any of its symbols         ``*_REJ_OVERLAP``
-9     64 sections already in any of its symbols                          ``*_REJ_FULL``
-===== ================================================================== ===================
+5     none of the above                                                  queued
+6     slot no longer ``c`` or ``c + 1`` when the lane takes the record   ``*_REJ_SLOT``
+7     a PRB of the range already allocated in any of its symbols         ``*_REJ_OVERLAP``
+8     64 sections already in any of its symbols                          ``*_REJ_FULL``
+===== ================================================================== ========================
 
-A dropped record counts ``C_CPLANE_DROP`` in the DL instance and ``C_UL_CPLANE_DROP`` in the UL
-instance. The DL instance uses ``cfg.dl_open`` and ``cfg.dl_close``, and the UL instance uses
-``cfg.ul_open`` and ``cfg.ul_close``. Tests 1 and 2 use the lock and consumer slot of the
-cycle in which the record is presented on ``i_rec``.
+A record that finds its queue full is dropped whatever the later tests would say, and it counts
+only as a drop. The DL instance uses ``cfg.dl_open`` and ``cfg.dl_close``, and the UL instance
+uses ``cfg.ul_open`` and ``cfg.ul_close``. Test 2 uses the lock and consumer slot of the cycle in
+which the record is presented on ``i_rec``. The queue count includes the record waiting at its
+head but not the one the writer is working on.
 
 The air time of the first symbol is ``slot * 307,200 + sym_offset(start_sym)``. The product is
 built from shifts (``2^18 + 2^15 + 2^13 + 2^12``) over two pipeline stages. The sum is always
@@ -109,8 +112,15 @@ A lane takes one section at a time through two pipelined passes.
   updates the counts and, in the UL instance, writes the list entry at the old section count.
 
 The passes run back to back with no gap between rows or words. A section of ``S`` symbols that
-writes ``W`` map words takes ``6 + S + W`` cycles, for example 34 cycles for 4 PRBs over 14
-symbols in rows in use, and 272 cycles for a full-band 14-symbol section.
+writes ``W`` map words takes ``6 + S + W`` cycles, for example 34 cycles for 4 PRBs inside one
+map word over 14 symbols in rows in use, and 272 cycles for a full-band 14-symbol section. A
+rejected section takes ``6 + S`` cycles.
+
+This bounds the wait of a section behind a full queue. Sections that do not overlap share at most
+their edge words, so 65 sections write at most 100 map words per symbol between them, fresh rows
+included. The last of them is therefore in the table within 2,720 cycles of its arrival
+(``65 * 20 + 14 * 100`` plus the 9 cycles of checks and queue), and one more cycle for every
+lookup of its carrier that meets an edge read.
 
 Hazards
 -------
@@ -122,7 +132,7 @@ Hazards
   to idle only once the last row write has been issued, and the next check pass starts two
   cycles later.
 - Records wait in the queue while the consumer moves on, so the lane repeats the slot test when
-  it takes a record (test 7).
+  it takes a record (test 6).
 - Lookups and writes to the same row are not ordered. A lookup during a write pass can see a
   section on some of its symbols and not yet on others.
 

@@ -326,6 +326,8 @@ package gfh_pkg;
     time_t deadline;
   } ul_desc_t;
 
+  localparam int unsigned SECT_PKTS_W = 4;  // packets of one UL section, at most 10
+
   // REGISTER MAP, APB BYTE ADDRESSES (18 BITS)
   localparam int unsigned APB_ADDR_W = 18;
   localparam logic [17:0] A_BEAM_DL = 18'h00000;  // c << 15 | id << 5 | ant << 2
@@ -446,7 +448,7 @@ package gfh_pkg;
   localparam int unsigned CMAC_LAT = 4;  // multiply-accumulate cell, operands to partial sum
   localparam int unsigned BF_LAT = 8;  // beamformer, i_valid to o_valid
   localparam int unsigned COMB_LAT = 9;  // combiner, second beat to o_valid
-  localparam int unsigned COMP_LAT = 3;  // compressor, i_last to first word
+  localparam int unsigned COMP_LAT = 4;  // compressor, i_last to first word
 
   // TIME BASE AND REGISTER FIELDS
   localparam int unsigned PPS_SYNC_LAT = 15;  // first edge sampling PPS high to the load edge

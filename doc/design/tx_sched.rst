@@ -1,0 +1,168 @@
+Transmit scheduler
+==================
+
+``gfh_tx_sched`` decides which UL packet egress builds next. Each capture start turns the UL section
+lists of that carrier-symbol into descriptors, one per section, in 8 per-stream queues. The queue
+heads are cut into packets of at most k PRBs. A pipelined minimum over the heads whose next packet is
+fully captured picks the earliest deadline, and the grant stage drops the packet if it would leave
+after its deadline, or grants it when the token bucket and the egress store allow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gfh_tx_copy``
+     - capture start queue (4 events), symbol decode and deadline, list reads, packets per section
+   * - ``gfh_tx_queue``
+     - one stream: descriptor RAM (``gfh_ram_1r1w``, 128 × 83 bits), head register, packet
+       preparation, readiness and deadline key
+   * - ``gfh_edf_min``
+     - three-level minimum tree over the 8 heads
+   * - ``gfh_shaper``
+     - token bucket, beats in flight, available bytes
+   * - ``gfh_tx_sched``
+     - grant pipeline and decision, grant register, counters
+
+Descriptors
+-----------
+
+A descriptor (``ul_desc_t``) holds the symbol index, section ID, start PRB, PRB count, width and
+deadline. Within a stream the descriptors of one symbol arrive in list order and symbols arrive in
+capture order, so each queue is already in deadline order.
+
+On a capture start (c, n) the copier decodes n without a divider. slot = (n × 74,899) >> 20 is exact
+over the whole period, the symbol is n − 14 × slot, and the deadline is slot × 307,200 + the end of
+the symbol in its slot + txwin, reduced modulo P once. This takes 6 cycles. Layers and width come from
+``car_cfg_for_slot`` for n's slot.
+
+For each layer below the layer count the copier reads list entry 0, which also returns the count, and
+then the rest of the list back to back. A layer with c entries takes c + 4 cycles, so a capture start
+takes at most 8 + 4 × 68 = 280 cycles, against the 24 cycles that separate the starts of the two
+carriers at the least. The queue of capture starts holds 4. Capture starts at most two per symbol
+period, plus two after a time step, so it cannot fill.
+
+The copier also computes the packet count of each section, ceil(num / k), by comparing num with the
+multiples 1k to 9k. A descriptor for a full queue is dropped and counted in the stream's
+``CU_TX_DROP_GRANT``. A queue holds two full symbols of 64 sections.
+
+Packets and readiness
+---------------------
+
+A queue keeps its head in the RAM until the head's last packet is gone. The head register holds the
+next packet's start PRB and the PRBs left. Free-running stages after the head compute, in 4 cycles:
+k = ``prbs_per_packet(jumbo, width)``, the packet size min(k, left), its last PRB, L = 30 (34 tagged)
++ size × ``prb_bytes(width)`` padded to 60, and ceil(L / 8). A head counts as prepared 4 cycles after
+it last changed.
+
+The next packet of stream s (carrier c) is ready when ``i_progress_sym[c]`` differs from its symbol,
+which means capture has moved on to a later symbol, or ``i_progress[c]`` is past its last PRB.
+
+Selection
+---------
+
+Every cycle each queue forms its key, deadline − (now − P/2) modulo P. This is an unsigned number
+that orders deadlines within half a period of now the same way as the folded difference. Below the
+key sit 3 rank bits, (s − last served − 1) modulo 8, so that equal deadlines go round-robin. The tree
+takes the prepared and ready heads and returns the winner 3 cycles later with the head generation it
+saw. A queue steps its generation whenever its head changes.
+
+Grant pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - winner's packet fields from its queue
+   * - 2
+     - bytes = 8 × beats in flight + L + 24, slack = key − P/2 − guard − 11
+   * - 3 to 5
+     - cycles = ceil(bytes × 0.196608) as four partial products of bytes with floor(0.196608 × 2^32),
+       two adds, and a final add of 2^32 − 1 before the shift
+   * - 6
+     - late = cycles > slack, room = available bytes ≥ 8 × ceil(L / 8) and store free ≥ L, head
+       unchanged
+   * - decision
+     - late: drop. Otherwise room, an empty grant register and no hold-off: grant.
+
+The key was sampled 11 cycles before the decision, so the slack equals time_diff(deadline, now) −
+guard in the decision cycle. An assertion checks this against the time base. The constant
+0.196608 × 2^32 is rounded down and the product rounded up, which gives the exact ceiling for every
+byte count below 2^17.
+
+The head check of stage 6 is a cycle old. A decision in the previous cycle on the same stream, and a
+flush in this or the previous cycle, therefore void the candidate. A voided or waiting candidate is
+simply picked again.
+
+After a grant, and after egress takes it, grants pause for 4 cycles so that the next decision sees the
+new beats in flight, available bytes and store space. Drops do not pause. Grants are therefore at
+least 8 cycles apart (measured), against about 16 cycles for the smallest frame at line rate.
+
+Shaper
+------
+
+Tokens are bytes with 24 fraction bits. With d the beats departed in the cycle:
+
+  tokens ← min(tokens + inc, bucket) − 8d
+
+The loop is one add and a mux. The cap test (tokens ≥ bucket − inc) runs beside the add, and the two
+results, tokens + inc − 8d and bucket − 8d, use terms registered a cycle earlier from ``i_departed_beats``
+and the configuration. Beats in flight rise by ceil(L / 8) at the grant and fall with departures and
+with ``i_rel_drop_beats``. The grant only selects between two sums formed beforehand.
+
+A grant needs floor(tokens) − 8 × in flight ≥ 8 × ceil(L / 8). Departures lower both sides equally,
+so tokens never fall below the bytes in flight and the bucket never goes negative. Any interval then
+carries at most rate × t + bucket bytes at the MAC port, however long the MAC stalls. Tokens start at
+0 after reset.
+
+Time steps
+----------
+
+``i_flush`` empties every queue and head, and marks the capture starts still waiting and the one being
+copied, whose remaining sections are counted instead of queued. Each queue keeps the number of packets
+it still has to send, so the flush adds exactly the queued packets to ``C_STEP_DISCARD``. A flush can
+discard more than a counter increment carries in one cycle, so the total is paid out at up to 511 per
+cycle. A capture start in the flush cycle itself is kept. A grant already in the grant register stays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter or flag
+     - Event
+   * - ``CU_TX_DROP_GRANT`` of the stream
+     - a packet dropped at the decision, or a descriptor refused by a full queue
+   * - ``C_STEP_DISCARD``
+     - packets dropped by a flush
+   * - ``IRQ_TX_DROP``
+     - either drop above
+
+Results
+-------
+
+A unit sanity testbench drove the scheduler with real symbol timing across the symbol index wrap, with
+a list model, progress at the capture rate (one PRB per 24 cycles), a 16 KB egress store model and a
+MAC at 25 Gb/s with random grant backpressure. Per-stream packet order and fields, readiness and the
+burst bound were checked on every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - Full load, 2 carriers × 4 layers × 273 PRBs at width 9, 1,500 MTU, tagged, 20 Gb/s, bucket
+       18,000, txwin 40 µs, 12 symbols
+     - 767 packets, no drop, last byte at most 7.9 µs after the last PRB of its symbol was captured
+   * - Random sections with holes, a 50 µs MAC stall, a flush after the copy and a flush during a copy
+     - no late departure outside the stall, drops counted, discards 33 of 33 packets
+   * - Copy of 29 sections over 4 layers
+     - 54 cycles from capture start to the last descriptor
+   * - Grant spacing
+     - at least 8 cycles
+   * - Worst path at the slow corner (RVT, SS): Yosys and ABC, RAMs as flops, OpenROAD fanout
+       buffering before placement, no wires
+     - 1.24 ns against 1.628 ns. The shaper alone, 1.21 ns.
+   * - Flops besides the descriptor RAMs
+     - about 4,200

@@ -1,0 +1,224 @@
+UL capture and compression
+==========================
+
+``gfh_ul_capture`` takes the radio RX stream, which can never be stalled, and turns it into
+compressed PRBs in a two-symbol buffer. For every PRB it looks up the UL sections of the 4 layers and
+their weight rows while the beats wait in a fixed delay line, so the weights reach the combiner with
+the data. The combiner output (one RE per layer per subcarrier) goes to one ``gfh_bfp_comp`` per
+layer, and each compressed PRB is written as a fixed 48-byte slot. The transmit scheduler learns from
+``o_cap_start`` and ``o_progress`` what it may send, and egress reads the slots back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gfh_ul_capture``
+     - beat tracking, symbol mapping and the capture decision, lookups, weight staging, delay line,
+       combiner interface, write addressing and progress
+   * - ``gfh_bfp_comp``
+     - exponent search, rounding, saturation and packing of one layer's PRB
+   * - ``gfh_ul_capbuf``
+     - 16 buffer banks, write priority, read grant and read data
+
+Symbol mapping and the capture decision
+---------------------------------------
+
+The input register samples each beat together with the air symbol that ended last, derived from the
+time base in the same cycle. A first beat arriving in the very cycle of the symbol strobe therefore
+maps to the symbol the strobe closed. Beat position (half, subcarrier, PRB) is counted from the
+previous ``tlast``. Beats that arrive after reset before the first ``tlast`` are ignored and not
+counted, because their position in the carrier-symbol is unknown.
+
+The decision on a carrier-symbol (c, n) is made 3 cycles after its first beat is presented. The
+carrier-symbol is captured when all of the following hold, and otherwise it is discarded and counted
+once in ``C_UL_SYM_DISCARD``:
+
+- the time base is locked
+- ``tuser[7:4]`` equals the symbol number of n
+- the delivery window is met: the first beat comes at most 4,096 cycles after the strobe, or the
+  packet is carrier 1 and follows an in-window packet of carrier 0 in the same symbol period
+- carrier c has a non-zero PRB count for n's slot
+- n is ahead of the last symbol captured on carrier c, that is 0 < sym_sub(n, last) < 35,840
+
+The last rule keeps a symbol index that comes round again after a backward time step out of the
+buffer half that may still hold its packets. After a large backward step it holds capture off until
+the time base passes the last captured symbol again.
+
+A captured carrier-symbol records its capture flag, symbol index, PRB count, layer count and width
+(all from ``car_cfg_for_slot`` for n's slot) in a context register of its carrier. Later stages read
+that register by carrier. Carrier c's next carrier-symbol comes a symbol period later, well after the
+last write of the previous one.
+
+Lookups ahead of the data
+-------------------------
+
+Each PRB's first beat issues one section lookup for the 4 layers. PRB 0 is looked up before the
+decision is known. Later PRBs are looked up only when the carrier-symbol is captured and the PRB lies
+inside the carrier's width. The 4 weight rows are then read one per cycle (allocated layers only)
+into staging registers. Counted from the cycle in which the PRB's first beat sits in the input
+register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 1
+     - ``o_lk_req``
+   * - 5
+     - section entries return (``SECT_LK_LAT`` = 4)
+   * - 6 to 9
+     - ``o_ws_req`` for layers 0 to 3
+   * - 9 to 12
+     - rows return (``WS_RD_LAT`` = 3) and are staged
+   * - 13
+     - staged rows copied to the active rows as the PRB's first beat enters the combiner register
+   * - 14
+     - first beat at the combiner input
+
+The data therefore waits 14 cycles (``DATA_DELAY``) in a delay line of flops. The next PRB's rows
+arrive in cycles 33 to 36 at the earliest, after the copy in cycle 13, and the copy for the next PRB
+happens in cycle 37, after this PRB's last beat has entered the combiner. Both bounds hold for any
+idle cycles inside the stream, because every step is timed from a beat.
+
+``o_cb_w[k][l]`` is taken from the active row of layer l, antenna k on the first beat of a subcarrier
+and antenna 4 + k on the second.
+
+The user bits sent to the combiner carry the tag that the output side needs. The combiner returns
+the user bits of the second beat, and the tag is equal on both beats of a subcarrier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 8
+     - capture: the carrier-symbol is captured and the PRB is inside the width
+   * - 7
+     - last subcarrier of the PRB
+   * - 6
+     - carrier
+   * - 5
+     - symbol parity, the buffer half
+   * - 4:0
+     - width
+
+Compression
+-----------
+
+The combiner output is registered and feeds the four compressors. Compressor l is fed only for
+layers below the carrier's layer count. ``gfh_bfp_comp`` accepts one RE per cycle with no gaps
+needed between PRBs and never stalls. In capture an RE comes every second cycle at most.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - input
+     - REs 0 to 10 of the PRB held in a collect register. A running OR of the magnitudes (each
+       sample XOR its sign) is kept as they arrive.
+   * - 1
+     - at the 12th RE: the PRB moves to a hold register, bits needed b = 1 + position of the highest
+       one of the OR, e = max(0, b − w), the rounding constant 2^(e − 1) and the saturation limit
+   * - 2
+     - 24 sums v + 2^(e − 1), 17 bits
+   * - 3
+     - each sum shifted right by e (arithmetic) and saturated to w bits
+   * - 4
+     - packing into the 48-byte slot, one fixed wiring per width and a 9-way select, then six 64-bit
+       words on consecutive cycles
+
+The OR has its highest one in the same place as the largest magnitude, so it stands in for a running
+maximum of the bits needed. Below width 16 the slot holds the exponent byte followed by the 24
+mantissas as one bit string, most significant bit first, zero past 1 + 3w bytes. At width 16 e is
+always 0 and the slot holds the 24 samples big-endian. The first word leaves ``COMP_LAT`` = 4 cycles
+after the 12th RE.
+
+The add and the shift have a stage each because the exponent steers all 24 shifters. With its
+fanout buffered, the shift stage takes about 0.94 ns at the slow corner, where add and shift in one
+stage took about 1.32 ns and left too little room for wiring.
+
+The compressor counts REs itself. A PRB with fewer than 12 REs (a carrier-symbol cut short, which the
+radio port must not send) leaves the next PRB of that layer misaligned and trips an assertion. The
+count re-aligns at the following 12th RE.
+
+Buffer
+------
+
+The buffer has 16 ``gfh_ram_sp`` banks of 1,638 × 64 bits (1.68 Mbit), one per stream and symbol
+parity. PRB p of a bank occupies words 6p to 6p + 5. Symbol index parity is the parity of the symbol
+number, because 14 is even.
+
+- The compressors of one carrier write the same word address in their layer banks in the same
+  cycle, 6 words per PRB. A per-carrier address counter restarts at each capture start.
+- A read request is granted in its own cycle (``o_buf_gnt``) unless the bank is written in that
+  cycle. The data follows ``CAPBUF_RD_LAT`` = 2 cycles after the grant. A bank is written in at most
+  6 of every 24 cycles.
+
+Outputs to the scheduler and the tables
+---------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Behaviour
+   * - ``o_cap_start``, ``o_cap_start_carrier``, ``o_cap_start_sym``
+     - one-cycle pulse 4 cycles after the first beat of a captured carrier-symbol is presented
+   * - ``o_progress[c]``, ``o_progress_sym[c]``
+     - PRBs of the symbol complete in the buffer. Set to 0 and the new symbol with the capture start,
+       then counted up the cycle after each PRB's last word is written. A PRB is counted 35 cycles
+       after its last beat is presented.
+   * - ``o_ws_boundary``, ``o_ws_boundary_slot``
+     - pulse with the capture start of symbol 0 of a slot, once per slot
+   * - ``o_cons_valid``, ``o_cons_slot``
+     - locked, and the slot of the air symbol that ended last. This is the slot whose data is on the
+       port, and it moves on even while no data arrives.
+   * - ``o_flush``
+     - ``i_tb.step`` delayed by one cycle
+   * - ``o_rrx_tready``
+     - equal to ``i_rst_n``
+   * - ``o_cnt_inc``
+     - ``C_UL_SYM_DISCARD`` only
+
+Buffer reuse
+------------
+
+Symbol n + 2 reuses the buffer half of symbol n. Its capture writes that half only after the air
+symbol n + 2 has ended, which is later than the deadline of every packet of n because txwin + guard
+may not exceed 39,744 cycles. A frame that read a PRB after it was overwritten therefore reaches the
+release check after its deadline and is dropped there. This holds after a forward time step too,
+since the deadline is compared with the stepped time.
+
+Results
+-------
+
+The behaviour rows come from a unit sanity testbench with models of the section table, the weight
+store and the combiner, at 5 and 3 PRBs, widths 9 and 16, and 4 and 2 layers. The compressor was also
+run in its own unit testbench against the C model. The timing rows come from Yosys and ABC at the
+slow corner (RVT, SS) with the RAMs replaced by flops, followed by OpenROAD fanout buffering before
+placement, so wires are not included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Buffer contents against an independent combine and compress model
+     - 6,366 words, no mismatch
+   * - Discards (symbol mismatch, late start, backward step), flush, symbol index wrap
+     - as expected
+   * - ``gfh_bfp_comp`` against an independent model, 3,000 PRBs, all widths, gaps and back-to-back
+     - no mismatch
+   * - First beat to ``o_cap_start``
+     - 4 cycles
+   * - Last beat of a PRB to ``o_progress``
+     - 35 cycles
+   * - ``gfh_bfp_comp`` unit testbench against the C model
+     - 5,997 PRBs, pass
+   * - Worst path
+     - 0.96 ns against 1.628 ns
+   * - Flops besides the RAMs
+     - about 12,900, of which about 2,000 in each compressor

@@ -1,0 +1,260 @@
+// Arrival checks of C-plane sections ahead of the lane queues.
+module gfh_sect_admit
+  import gfh_pkg::*;
+  import gfh_sect_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // TIME, WINDOW AND CONFIGURATION
+    input logic                          i_locked,
+    input logic           [  CYCW_W-1:0] i_open,
+    input logic           [  CYCW_W-1:0] i_close,
+    input car_cfg_sched_t [NCARRIER-1:0] i_car,
+    input logic                          i_cons_valid,
+    input slot_idx_t                     i_cons_slot,
+    input slot_idx_t                     i_cons_next,
+
+    // RECORDS FROM THE PARSER
+    input logic        i_rec_valid,
+    input cplane_rec_t i_rec,
+
+    // RECORD AND ITS REJECT REASON, IF ANY
+    output logic                     o_valid,
+    output logic      [STREAM_W-1:0] o_stream,
+    output sect_rec_t                o_rec,
+    output logic                     o_rej_slot,
+    output logic                     o_rej_late,
+    output logic                     o_rej_range
+);
+
+  localparam time_t HALF_PERIOD = time_t'(PERIOD_CYC / 2);
+  localparam logic [TIME_W:0] PERIOD_WIDE = PERIOD_CYC;
+  localparam int unsigned SYM_SUM_W = SYM_W + 1;
+  localparam int unsigned PRB_SUM_W = NPRB_W + 1;
+
+  // Fields carried down the pipeline
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    sect_rec_t rec;
+    logic locked;
+    logic slot_ok;
+    logic range_bad;
+  } admit_t;
+
+  // STAGE 1: INPUT REGISTER
+  logic s1_valid_r;
+  cplane_rec_t s1_rec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s1_valid_r <= 1'b0;
+    else s1_valid_r <= i_rec_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rec_valid) s1_rec_r <= i_rec;
+  end
+
+  // STAGE 2: SLOT, CARRIER AND AIR TIME TERMS
+  // Air time is slot * 307,200 + sym_offset. The product is split as 2^18 + 2^15 + 2^13 + 2^12.
+  car_cfg_t s1_car;
+  admit_t   s1_fields;
+
+  assign s1_car = car_cfg_for_slot(i_car[s1_rec_r.stream[STREAM_W-1-:CAR_W]], s1_rec_r.slot);
+
+  always_comb begin
+    s1_fields = '0;
+    s1_fields.stream = s1_rec_r.stream;
+    s1_fields.rec.slot = s1_rec_r.slot;
+    s1_fields.rec.start_sym = s1_rec_r.start_sym;
+    s1_fields.rec.section_id = s1_rec_r.section_id;
+    s1_fields.rec.start_prb = s1_rec_r.start_prb;
+    s1_fields.rec.num_prb = s1_rec_r.num_prb;
+    s1_fields.rec.beam_id = s1_rec_r.beam_id;
+    s1_fields.locked = i_locked;
+    s1_fields.slot_ok = i_cons_valid &&
+        ((s1_rec_r.slot == i_cons_slot) || (s1_rec_r.slot == i_cons_next));
+  end
+
+  logic                   s2_valid_r;
+  admit_t                 s2_fields_r;
+  time_t                  s2_arrival_r;
+  logic   [   NPRB_W-1:0] s2_car_prb_r;
+  logic                   s2_width_bad_r;
+  logic   [    SYM_W-1:0] s2_num_sym_r;
+  logic   [PRB_SUM_W-1:0] s2_prb_sum_r;
+  logic   [SYM_SUM_W-1:0] s2_sym_sum_r;
+  time_t                  s2_air_hi_r;
+  time_t                  s2_air_lo_r;
+  logic   [         18:0] s2_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s2_valid_r <= 1'b0;
+    else s2_valid_r <= s1_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_fields_r    <= s1_fields;
+      s2_arrival_r   <= s1_rec_r.arrival;
+      s2_car_prb_r   <= s1_car.prb;
+      s2_width_bad_r <= (s1_rec_r.width != s1_car.width);
+      s2_num_sym_r   <= s1_rec_r.num_sym;
+      s2_prb_sum_r   <= PRB_SUM_W'(s1_rec_r.start_prb) + PRB_SUM_W'(s1_rec_r.num_prb);
+      s2_sym_sum_r   <= SYM_SUM_W'(s1_rec_r.start_sym) + SYM_SUM_W'(s1_rec_r.num_sym);
+      s2_air_hi_r    <= (time_t'(s1_rec_r.slot) << 18) + (time_t'(s1_rec_r.slot) << 15);
+      s2_air_lo_r    <= (time_t'(s1_rec_r.slot) << 13) + (time_t'(s1_rec_r.slot) << 12);
+      s2_offset_r    <= sym_offset(s1_rec_r.start_sym);
+    end
+  end
+
+  // STAGE 3: RANGE AND SLOT START
+  // Empty symbol or PRB ranges are rejected here as RANGE so that a lane never walks them.
+  admit_t s2_fields;
+
+  always_comb begin
+    s2_fields = s2_fields_r;
+    s2_fields.rec.end_prb = PRB_W'(s2_prb_sum_r - PRB_SUM_W'(1));
+    s2_fields.rec.end_sym = SYM_W'(s2_sym_sum_r - SYM_SUM_W'(1));
+    s2_fields.range_bad = s2_width_bad_r || (s2_fields_r.rec.num_prb == '0) ||
+        (s2_num_sym_r == '0) || (s2_sym_sum_r > SYM_SUM_W'(SYM_PER_SLOT)) ||
+        (s2_prb_sum_r > PRB_SUM_W'(s2_car_prb_r));
+  end
+
+  logic          s3_valid_r;
+  admit_t        s3_fields_r;
+  time_t         s3_arrival_r;
+  time_t         s3_slot_start_r;
+  logic   [18:0] s3_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s3_valid_r <= 1'b0;
+    else s3_valid_r <= s2_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      s3_fields_r     <= s2_fields;
+      s3_arrival_r    <= s2_arrival_r;
+      s3_slot_start_r <= s2_air_hi_r + s2_air_lo_r;
+      s3_offset_r     <= s2_offset_r;
+    end
+  end
+
+  // STAGE 4: AIR TIME OF THE FIRST SYMBOL
+  // The sum stays below the period for every slot index, so no reduction is needed.
+  logic   s4_valid_r;
+  admit_t s4_fields_r;
+  time_t  s4_arrival_r;
+  time_t  s4_air_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s4_valid_r <= 1'b0;
+    else s4_valid_r <= s3_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r) begin
+      s4_fields_r  <= s3_fields_r;
+      s4_arrival_r <= s3_arrival_r;
+      s4_air_r    <= s3_slot_start_r + time_t'(s3_offset_r);
+    end
+  end
+
+  // STAGE 5: LEAD OF THE ARRIVAL
+  logic              s5_valid_r;
+  admit_t            s5_fields_r;
+  logic   [TIME_W:0] s5_lead_raw_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s5_valid_r <= 1'b0;
+    else s5_valid_r <= s4_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_valid_r) begin
+      s5_fields_r   <= s4_fields_r;
+      s5_lead_raw_r <= {1'b0, s4_air_r} - {1'b0, s4_arrival_r};
+    end
+  end
+
+  // STAGE 6: LEAD MODULO THE PERIOD
+  logic   s6_valid_r;
+  admit_t s6_fields_r;
+  time_t  s6_lead_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s6_valid_r <= 1'b0;
+    else s6_valid_r <= s5_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s5_valid_r) begin
+      s6_fields_r <= s5_fields_r;
+      s6_lead_r   <= s5_lead_raw_r[TIME_W] ? time_t'(s5_lead_raw_r + PERIOD_WIDE) :
+          time_t'(s5_lead_raw_r);
+    end
+  end
+
+  // STAGE 7: DECISION
+  // A lead in the upper half period is an arrival after air time. Before lock every window is
+  // closed, and the record counts as one outside its slots.
+  logic after_air;
+  logic late;
+  logic early;
+  logic rej_slot;
+  logic rej_late;
+  logic rej_range;
+
+  assign after_air = (s6_lead_r >= HALF_PERIOD);
+  assign late = after_air || (s6_lead_r < time_t'(i_close));
+  assign early = !after_air && (s6_lead_r > time_t'(i_open));
+
+  always_comb begin
+    rej_slot  = 1'b0;
+    rej_late  = 1'b0;
+    rej_range = 1'b0;
+    if (!s6_fields_r.locked || !s6_fields_r.slot_ok) rej_slot = 1'b1;
+    else if (late) rej_late = 1'b1;
+    else if (early) rej_slot = 1'b1;
+    else if (s6_fields_r.range_bad) rej_range = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_valid <= 1'b0;
+    else o_valid <= s6_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s6_valid_r) begin
+      o_stream    <= s6_fields_r.stream;
+      o_rec       <= s6_fields_r.rec;
+      o_rej_slot  <= rej_slot;
+      o_rej_late  <= rej_late;
+      o_rej_range <= rej_range;
+    end
+  end
+
+  // UNUSED FIELDS
+  logic unused_car;
+
+  assign unused_car = ^s1_car.layers;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $onehot0(
+      {o_rej_slot, o_rej_late, o_rej_range}
+  ))
+  else $error("gfh_sect_admit: more than one reason for a record");
+  a_every_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_valid |-> ##7 o_valid)
+  else $error("gfh_sect_admit: record lost in the pipeline");
+  a_pass_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !(o_rej_slot || o_rej_late ||
+      o_rej_range) |-> (o_rec.start_prb <= o_rec.end_prb) && (o_rec.start_sym <= o_rec.end_sym) &&
+      (int'(o_rec.end_prb) < NPRB_MAX) && (int'(o_rec.end_sym) < SYM_PER_SLOT))
+  else $error("gfh_sect_admit: passed record with a bad range");
+`endif
+
+endmodule

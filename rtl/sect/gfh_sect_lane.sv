@@ -1,0 +1,554 @@
+// One stream of the section table: record queue, two-pass writer and slot storage.
+module gfh_sect_lane
+  import gfh_pkg::*;
+  import gfh_sect_pkg::*;
+#(
+    parameter bit UL = 1'b0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // RECORDS
+    input  logic      i_push,
+    input  sect_rec_t i_push_rec,
+    output logic      o_full,
+
+    // CONSUMER SLOT
+    input logic      i_cons_valid,
+    input slot_idx_t i_cons_slot,
+    input slot_idx_t i_cons_next,
+
+    // REJECTS
+    output logic o_rej_slot,
+    output logic o_rej_overlap,
+    output logic o_rej_full,
+
+    // MAP LOOKUP, ENTRY TWO CYCLES LATER
+    input  logic                    i_lk_valid,
+    input  slot_idx_t               i_lk_slot,
+    input  logic        [SYM_W-1:0] i_lk_sym,
+    input  logic        [PRB_W-1:0] i_lk_prb,
+    output sect_entry_t             o_lk_entry,
+
+    // ALLOCATED PRB COUNT, ONE CYCLE LATER
+    input  logic                   i_ls_valid,
+    input  slot_idx_t              i_ls_slot,
+    input  logic      [ SYM_W-1:0] i_ls_sym,
+    output logic      [NPRB_W-1:0] o_ls_alloc,
+
+    // SECTION LIST, ONE CYCLE LATER
+    input  logic                       i_list_valid,
+    input  slot_idx_t                  i_list_slot,
+    input  logic      [     SYM_W-1:0] i_list_sym,
+    input  logic      [LIST_IDX_W-1:0] i_list_idx,
+    output ul_sect_t                   o_list_sect,
+    output logic      [SECT_CNT_W-1:0] o_list_count
+);
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_CHECK,
+    S_CHECK_WAIT,
+    S_WRITE,
+    S_WRITE_WAIT
+  } state_e;
+
+  // One row read or map word write of the writer
+  typedef struct packed {
+    logic check;  // check pass, else write pass
+    logic [ROW_W-1:0] row;
+    logic [MAP_ADDR_W-1:0] addr;
+    logic [MAP_WORD_IDX_W-1:0] word;
+    logic first;  // first map word of the symbol
+    logic last;  // last map word of the symbol
+    logic fresh;  // row not yet written for this slot
+    logic row_read;
+    logic map_read;
+  } op_t;
+
+  function automatic logic [ROW_W-1:0] row_of(input logic buffer, input logic [SYM_W-1:0] sym);
+    row_of = buffer ? ROW_W'(SYM_PER_SLOT) + ROW_W'(sym) : ROW_W'(sym);
+  endfunction
+
+  function automatic logic [MAP_ADDR_W-1:0] map_base(input logic [ROW_W-1:0] row);
+    map_base = MAP_ADDR_W'(row) * MAP_ADDR_W'(MAP_WORDS);
+  endfunction
+
+  function automatic logic [MAP_PRBS-1:0] range_mask(input logic [PRB_W-1:0] first,
+                                                     input logic [PRB_W-1:0] last);
+    for (int i = 0; i < MAP_PRBS; i++) begin
+      range_mask[i] = (PRB_W'(i) >= first) && (PRB_W'(i) <= last);
+    end
+  endfunction
+
+  // RECORD QUEUE
+  logic      head_valid;
+  sect_rec_t head;
+  logic      pop;
+
+  gfh_sect_queue u_queue (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (i_push),
+      .i_push_rec(i_push_rec),
+      .o_full    (o_full),
+      .o_valid   (head_valid),
+      .o_rec     (head),
+      .i_pop     (pop)
+  );
+
+  // SLOT BUFFER STATE
+  // Counts are qualified by their row valid bit and need no clearing.
+  slot_idx_t   [           NBUF-1:0]                  tag_r;
+  logic        [           NBUF-1:0]                  tag_valid_r;
+  logic        [           ROWS-1:0]                  row_valid_r;
+  logic        [           ROWS-1:0][     NPRB_W-1:0] prb_cnt_r;
+  logic        [           ROWS-1:0][ SECT_CNT_W-1:0] sect_cnt_r;
+
+  // WRITER STATE
+  state_e                                             state_r;
+  sect_rec_t                                          rec_r;
+  logic                                               buf_r;
+  logic        [      MAP_WORDS-1:0][MAP_ENTRIES-1:0] mask_r;
+  logic        [          ROW_W-1:0]                  row0_r;  // row of the first symbol
+  logic        [     MAP_ADDR_W-1:0]                  base0_r;  // map address of that row
+  logic                                               overlap_r;
+  logic                                               full_r;
+  logic        [          SYM_W-1:0]                  seq_sym_r;
+  logic        [          ROW_W-1:0]                  seq_row_r;
+  logic        [     MAP_ADDR_W-1:0]                  seq_base_r;
+  logic        [ MAP_WORD_IDX_W-1:0]                  seq_word_r;
+  logic        [ MAP_WORD_IDX_W-1:0]                  seq_last_word_r;
+  logic                                               seq_first_r;
+  logic                                               seq_fresh_r;
+  logic                                               busy;
+
+  // OP PIPELINE
+  op_t                                                op;
+  logic                                               issue;
+  logic                                               p1_valid_r;
+  op_t                                                p1_op_r;
+  logic                                               p1_row_valid;
+  logic                                               p2_valid_r;
+  op_t                                                p2_op_r;
+  logic                                               p2_row_valid_r;
+  logic        [       NPRB_MAX-1:0]                  row_q_r;
+  sect_entry_t [    MAP_ENTRIES-1:0]                  map_q_r;
+  logic        [    MAP_ENTRIES-1:0]                  word_mask_r;
+
+  // STORAGE PORTS
+  logic                                               row_we;
+  logic        [          ROW_W-1:0]                  row_waddr;
+  logic        [       NPRB_MAX-1:0]                  row_wdata;
+  logic                                               row_re;
+  logic        [       NPRB_MAX-1:0]                  row_rdata;
+  logic                                               map_we;
+  logic        [     MAP_ADDR_W-1:0]                  map_waddr;
+  sect_entry_t [    MAP_ENTRIES-1:0]                  map_wdata;
+  logic                                               map_re;
+  logic        [     MAP_ADDR_W-1:0]                  map_raddr;
+  sect_entry_t [    MAP_ENTRIES-1:0]                  map_rdata;
+
+  // LOOKUP PIPELINE
+  logic                                               lk2_read_r;
+  logic        [     MAP_ADDR_W-1:0]                  lk2_addr_r;
+  logic        [MAP_ENTRY_IDX_W-1:0]                  lk2_entry_r;
+  logic                                               lk3_hit_r;
+  logic        [MAP_ENTRY_IDX_W-1:0]                  lk3_entry_r;
+
+  // BUFFER RETAG
+  // The parity of a slot picks its buffer, so the consumer slot and the next one never share a
+  // buffer. A retag waits while the writer works on that buffer, and the cleared valid bits make
+  // the rows of the new slot read empty.
+  slot_idx_t   [           NBUF-1:0]                  want_tag;
+  logic        [           NBUF-1:0]                  retag;
+
+  assign busy = (state_r != S_IDLE);
+
+  always_comb begin
+    for (int b = 0; b < NBUF; b++) begin
+      want_tag[b] = (i_cons_slot[0] == b[0]) ? i_cons_slot : i_cons_next;
+      retag[b] = i_cons_valid && !(tag_valid_r[b] && (tag_r[b] == want_tag[b])) &&
+          !(busy && (buf_r == b[0]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_valid_r <= '0;
+    end else begin
+      for (int b = 0; b < NBUF; b++) begin
+        if (retag[b]) tag_valid_r[b] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NBUF; b++) begin
+      if (retag[b]) tag_r[b] <= want_tag[b];
+    end
+  end
+
+  // QUEUE HEAD
+  logic head_buf;
+  logic head_slot_ok;
+  logic head_ready;
+  logic start;
+
+  assign head_buf = head.slot[0];
+  assign head_slot_ok = i_cons_valid && ((head.slot == i_cons_slot) || (head.slot == i_cons_next));
+  assign head_ready = tag_valid_r[head_buf] && (tag_r[head_buf] == head.slot);
+  assign start = (state_r == S_IDLE) && head_valid && head_slot_ok && head_ready;
+  assign pop = (state_r == S_IDLE) && head_valid && (!head_slot_ok || head_ready);
+
+  // OP ISSUE
+  logic [MAP_WORD_IDX_W-1:0] edge_first;
+  logic [MAP_WORD_IDX_W-1:0] edge_last;
+  logic                      pipe_empty;
+  logic                      next_fresh;
+  logic                      start_fresh;
+
+  assign edge_first  = rec_r.start_prb[PRB_W-1:MAP_ENTRY_IDX_W];
+  assign edge_last   = rec_r.end_prb[PRB_W-1:MAP_ENTRY_IDX_W];
+  assign pipe_empty  = !p1_valid_r && !p2_valid_r;
+  assign next_fresh  = !row_valid_r[seq_row_r+ROW_W'(1)];
+  assign start_fresh = !row_valid_r[row0_r];
+
+  always_comb begin
+    op = '0;
+    op.check = (state_r == S_CHECK);
+    op.row = seq_row_r;
+    op.addr = seq_base_r + MAP_ADDR_W'(seq_word_r);
+    op.word = seq_word_r;
+    op.first = seq_first_r;
+    op.last = op.check || (seq_word_r == seq_last_word_r);
+    op.fresh = seq_fresh_r;
+    op.row_read = op.check || (seq_first_r && !seq_fresh_r);
+    op.map_read = !op.check && !seq_fresh_r &&
+        ((seq_word_r == edge_first) || (seq_word_r == edge_last));
+  end
+
+  // The map read port belongs to the lookup in the cycle it reads, and the writer waits.
+  assign issue = (state_r == S_CHECK) || ((state_r == S_WRITE) && !(op.map_read && lk2_read_r));
+
+  // WRITER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= S_IDLE;
+    end else begin
+      case (state_r)
+        S_IDLE: begin
+          if (start) state_r <= S_CHECK;
+        end
+        S_CHECK: begin
+          if (seq_sym_r == rec_r.end_sym) state_r <= S_CHECK_WAIT;
+        end
+        S_CHECK_WAIT: begin
+          if (pipe_empty) state_r <= (overlap_r || full_r) ? S_IDLE : S_WRITE;
+        end
+        S_WRITE: begin
+          if (issue && op.last && (seq_sym_r == rec_r.end_sym)) state_r <= S_WRITE_WAIT;
+        end
+        S_WRITE_WAIT: begin
+          if (!p1_valid_r) state_r <= S_IDLE;
+        end
+        default: state_r <= S_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      rec_r     <= head;
+      buf_r     <= head_buf;
+      mask_r    <= range_mask(head.start_prb, head.end_prb);
+      row0_r    <= row_of(head_buf, head.start_sym);
+      seq_sym_r <= head.start_sym;
+      seq_row_r <= row_of(head_buf, head.start_sym);
+    end else if (state_r == S_CHECK) begin
+      base0_r   <= map_base(row0_r);
+      seq_sym_r <= seq_sym_r + SYM_W'(1);
+      seq_row_r <= seq_row_r + ROW_W'(1);
+    end else if ((state_r == S_CHECK_WAIT) && pipe_empty) begin
+      seq_sym_r       <= rec_r.start_sym;
+      seq_row_r       <= row0_r;
+      seq_base_r      <= base0_r;
+      seq_fresh_r     <= start_fresh;
+      seq_word_r      <= start_fresh ? '0 : edge_first;
+      seq_last_word_r <= start_fresh ? MAP_WORD_IDX_W'(MAP_WORDS - 1) : edge_last;
+      seq_first_r     <= 1'b1;
+    end else if ((state_r == S_WRITE) && issue) begin
+      if (op.last) begin
+        seq_sym_r       <= seq_sym_r + SYM_W'(1);
+        seq_row_r       <= seq_row_r + ROW_W'(1);
+        seq_base_r      <= seq_base_r + MAP_ADDR_W'(MAP_WORDS);
+        seq_fresh_r     <= next_fresh;
+        seq_word_r      <= next_fresh ? '0 : edge_first;
+        seq_last_word_r <= next_fresh ? MAP_WORD_IDX_W'(MAP_WORDS - 1) : edge_last;
+        seq_first_r     <= 1'b1;
+      end else begin
+        seq_word_r  <= seq_word_r + MAP_WORD_IDX_W'(1);
+        seq_first_r <= 1'b0;
+      end
+    end
+  end
+
+  // PIPELINE STAGES 1 AND 2
+  assign p1_row_valid = row_valid_r[p1_op_r.row];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+      p2_valid_r <= 1'b0;
+    end else begin
+      p1_valid_r <= issue;
+      p2_valid_r <= p1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) p1_op_r <= op;
+    if (p1_valid_r) begin
+      p2_op_r        <= p1_op_r;
+      p2_row_valid_r <= p1_row_valid;
+      word_mask_r    <= mask_r[p1_op_r.word];
+    end
+    if (p1_valid_r && p1_op_r.row_read) row_q_r <= row_rdata;
+    if (p1_valid_r && p1_op_r.map_read) map_q_r <= map_rdata;
+  end
+
+  // CHECK PASS
+  logic [MAP_PRBS-1:0] mask_flat;
+  logic                row_overlap;
+
+  assign mask_flat   = mask_r;
+  assign row_overlap = p2_row_valid_r && |(row_q_r & mask_flat[NPRB_MAX-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      overlap_r <= 1'b0;
+      full_r    <= 1'b0;
+    end else begin
+      if (p1_valid_r && p1_op_r.check && p1_row_valid &&
+          (sect_cnt_r[p1_op_r.row] == SECT_CNT_W'(MAX_SECT))) begin
+        full_r <= 1'b1;
+      end
+      if (p2_valid_r && p2_op_r.check && row_overlap) overlap_r <= 1'b1;
+    end
+  end
+
+  // WRITE PASS
+  logic                  write_op;
+  logic [    NPRB_W-1:0] prb_cnt_old;
+  logic [SECT_CNT_W-1:0] sect_cnt_old;
+
+  assign write_op     = p2_valid_r && !p2_op_r.check;
+  assign prb_cnt_old  = p2_op_r.fresh ? '0 : prb_cnt_r[p2_op_r.row];
+  assign sect_cnt_old = p2_op_r.fresh ? '0 : sect_cnt_r[p2_op_r.row];
+
+  always_comb begin
+    for (int e = 0; e < MAP_ENTRIES; e++) begin
+      if (word_mask_r[e]) begin
+        map_wdata[e].alloc   = 1'b1;
+        map_wdata[e].beam_id = rec_r.beam_id;
+      end else begin
+        map_wdata[e] = p2_op_r.map_read ? map_q_r[e] : '0;
+      end
+    end
+  end
+
+  assign map_we    = write_op;
+  assign map_waddr = p2_op_r.addr;
+  assign row_we    = write_op && p2_op_r.first;
+  assign row_waddr = p2_op_r.row;
+  assign row_wdata = (p2_op_r.fresh ? '0 : row_q_r) | mask_flat[NPRB_MAX-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (row_we) begin
+      prb_cnt_r[p2_op_r.row]  <= prb_cnt_old + rec_r.num_prb;
+      sect_cnt_r[p2_op_r.row] <= sect_cnt_old + SECT_CNT_W'(1);
+    end
+  end
+
+  // The row turns valid only after its last map word, so a fresh row reads empty until every
+  // word of it has been written for the new slot.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_valid_r <= '0;
+    end else begin
+      for (int b = 0; b < NBUF; b++) begin
+        if (retag[b]) row_valid_r[b*SYM_PER_SLOT+:SYM_PER_SLOT] <= '0;
+      end
+      if (write_op && p2_op_r.last) row_valid_r[p2_op_r.row] <= 1'b1;
+    end
+  end
+
+  // OUTCOMES
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rej_slot    <= 1'b0;
+      o_rej_overlap <= 1'b0;
+      o_rej_full    <= 1'b0;
+    end else begin
+      o_rej_slot    <= pop && !start;
+      o_rej_overlap <= (state_r == S_CHECK_WAIT) && pipe_empty && overlap_r;
+      o_rej_full    <= (state_r == S_CHECK_WAIT) && pipe_empty && !overlap_r && full_r;
+    end
+  end
+
+  // ALLOCATION ROWS
+  assign row_re = issue && op.row_read;
+
+  gfh_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(NPRB_MAX)
+  ) u_rows (
+      .i_clk  (i_clk),
+      .i_we   (row_we),
+      .i_waddr(row_waddr),
+      .i_wdata(row_wdata),
+      .i_re   (row_re),
+      .i_raddr(op.row),
+      .o_rdata(row_rdata)
+  );
+
+  // MAP
+  assign map_re    = lk2_read_r || (issue && op.map_read);
+  assign map_raddr = lk2_read_r ? lk2_addr_r : op.addr;
+
+  gfh_ram_1r1w #(
+      .DEPTH(MAP_DEPTH),
+      .WIDTH(MAP_WORD_W)
+  ) u_map (
+      .i_clk  (i_clk),
+      .i_we   (map_we),
+      .i_waddr(map_waddr),
+      .i_wdata(map_wdata),
+      .i_re   (map_re),
+      .i_raddr(map_raddr),
+      .o_rdata(map_rdata)
+  );
+
+  // MAP LOOKUP
+  logic [ROW_W-1:0] lk_row;
+  logic             lk_hit;
+
+  assign lk_row = row_of(i_lk_slot[0], i_lk_sym);
+  assign lk_hit = i_lk_valid && tag_valid_r[i_lk_slot[0]] && (tag_r[i_lk_slot[0]] == i_lk_slot) &&
+      row_valid_r[lk_row];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lk2_read_r <= 1'b0;
+      lk3_hit_r  <= 1'b0;
+    end else begin
+      lk2_read_r <= lk_hit;
+      lk3_hit_r  <= lk2_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lk_hit) begin
+      lk2_addr_r  <= map_base(lk_row) + MAP_ADDR_W'(i_lk_prb[PRB_W-1:MAP_ENTRY_IDX_W]);
+      lk2_entry_r <= i_lk_prb[MAP_ENTRY_IDX_W-1:0];
+    end
+    lk3_entry_r <= lk2_entry_r;
+  end
+
+  assign o_lk_entry = lk3_hit_r ? map_rdata[lk3_entry_r] : '0;
+
+  // COUNT LOOKUP
+  logic [ROW_W-1:0] ls_row;
+  logic             ls_hit;
+
+  assign ls_row = row_of(i_ls_slot[0], i_ls_sym);
+  assign ls_hit = i_ls_valid && tag_valid_r[i_ls_slot[0]] && (tag_r[i_ls_slot[0]] == i_ls_slot) &&
+      row_valid_r[ls_row];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_ls_alloc <= '0;
+    else o_ls_alloc <= ls_hit ? prb_cnt_r[ls_row] : '0;
+  end
+
+  // SECTION LIST
+  if (UL) begin : g_list
+    logic     [ROW_W-1:0] list_row;
+    logic                 list_hit;
+    ul_sect_t             list_wdata;
+
+    assign list_row = row_of(i_list_slot[0], i_list_sym);
+    assign list_hit = i_list_valid && tag_valid_r[i_list_slot[0]] &&
+        (tag_r[i_list_slot[0]] == i_list_slot) && row_valid_r[list_row];
+
+    always_comb begin
+      list_wdata            = '0;
+      list_wdata.section_id = rec_r.section_id;
+      list_wdata.start_prb  = rec_r.start_prb;
+      list_wdata.num_prb    = rec_r.num_prb;
+      list_wdata.beam_id    = rec_r.beam_id;
+    end
+
+    gfh_ram_1r1w #(
+        .DEPTH(LIST_DEPTH),
+        .WIDTH($bits(ul_sect_t))
+    ) u_list (
+        .i_clk  (i_clk),
+        .i_we   (row_we),
+        .i_waddr({p2_op_r.row, sect_cnt_old[LIST_IDX_W-1:0]}),
+        .i_wdata(list_wdata),
+        .i_re   (list_hit),
+        .i_raddr({list_row, i_list_idx}),
+        .o_rdata(o_list_sect)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) o_list_count <= '0;
+      else o_list_count <= list_hit ? sect_cnt_r[list_row] : '0;
+    end
+  end else begin : g_no_list
+    logic unused_list;
+
+    assign unused_list  = ^{i_list_valid, i_list_slot, i_list_sym, i_list_idx};
+    assign o_list_sect  = '0;
+    assign o_list_count = '0;
+  end
+
+  // UNUSED FIELDS
+  // The slot is carried by the buffer select, and only the UL list stores the section ID.
+  logic unused_fields;
+
+  assign unused_fields = ^{
+    rec_r.slot,
+    rec_r.section_id,
+    p2_op_r.word,
+    p2_op_r.row_read,
+    mask_flat[MAP_PRBS-1:NPRB_MAX]
+  };
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_map_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lk2_read_r && issue && op.map_read))
+  else $error("gfh_sect_lane: lookup and writer share the map read port");
+  a_retag_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_op || p1_valid_r) |-> !retag[buf_r])
+  else $error("gfh_sect_lane: buffer retagged under the writer");
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_we |-> (sect_cnt_old < SECT_CNT_W'(
+      MAX_SECT)) && ((int'(prb_cnt_old) + int'(rec_r.num_prb)) <= NPRB_MAX))
+  else $error("gfh_sect_lane: layer-symbol count past its limit");
+  a_no_overlap_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_we && !p2_op_r.fresh |-> !(|(row_q_r &
+      mask_flat[NPRB_MAX-1:0])))
+  else $error("gfh_sect_lane: accepted section overlaps its row");
+  a_outcome_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_rej_slot, o_rej_overlap, o_rej_full}
+  ))
+  else $error("gfh_sect_lane: two outcomes in one cycle");
+  a_sym_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (seq_sym_r <= rec_r.end_sym))
+  else $error("gfh_sect_lane: writer walked past the last symbol");
+`endif
+
+endmodule

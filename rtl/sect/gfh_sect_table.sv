@@ -1,0 +1,303 @@
+// Section table of one direction, eight stream lanes behind one set of arrival checks.
+module gfh_sect_table
+  import gfh_pkg::*;
+  import gfh_sect_pkg::*;
+#(
+    parameter bit UL = 1'b0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // TIME AND CONFIGURATION
+    input tb_state_t                     i_tb,
+    input cfg_t                          i_cfg,
+    input car_cfg_sched_t [NCARRIER-1:0] i_car,
+
+    // C-PLANE RECORDS
+    input logic        i_rec_valid,
+    input cplane_rec_t i_rec,
+
+    // CONSUMER SLOT
+    input logic      i_cons_valid,
+    input slot_idx_t i_cons_slot,
+
+    // MAP LOOKUP
+    input  logic                     i_lk_req,
+    input  logic        [ CAR_W-1:0] i_lk_carrier,
+    input  slot_idx_t                i_lk_slot,
+    input  logic        [ SYM_W-1:0] i_lk_sym,
+    input  logic        [ PRB_W-1:0] i_lk_prb,
+    output sect_entry_t [NLAYER-1:0] o_lk_entry,
+
+    // ALLOCATED PRB COUNTS
+    input  logic                               i_ls_req,
+    input  logic      [ CAR_W-1:0]             i_ls_carrier,
+    input  slot_idx_t                          i_ls_slot,
+    input  logic      [ SYM_W-1:0]             i_ls_sym,
+    output logic      [NLAYER-1:0][NPRB_W-1:0] o_ls_alloc,
+
+    // UL SECTION LIST
+    input  logic                     i_list_req,
+    input  logic      [STREAM_W-1:0] i_list_stream,
+    input  slot_idx_t                i_list_slot,
+    input  logic      [   SYM_W-1:0] i_list_sym,
+    input  logic      [         5:0] i_list_idx,
+    output ul_sect_t                 o_list_sect,
+    output logic      [         6:0] o_list_count,
+
+    // EVENTS
+    output cnt_inc_t             o_cnt_inc,
+    output logic     [IRQ_W-1:0] o_irq_evt
+);
+
+  localparam int unsigned C_REJ_SLOT = UL ? C_UL_REJ_SLOT : C_DL_REJ_SLOT;
+  localparam int unsigned C_REJ_LATE = UL ? C_UL_REJ_LATE : C_DL_REJ_LATE;
+  localparam int unsigned C_REJ_OVERLAP = UL ? C_UL_REJ_OVERLAP : C_DL_REJ_OVERLAP;
+  localparam int unsigned C_REJ_FULL = UL ? C_UL_REJ_FULL : C_DL_REJ_FULL;
+  localparam int unsigned C_REJ_RANGE = UL ? C_UL_REJ_RANGE : C_DL_REJ_RANGE;
+  localparam int unsigned C_DROP = UL ? C_UL_CPLANE_DROP : C_CPLANE_DROP;
+  localparam int unsigned LANE_CNT_W = $clog2(NSTREAM + 2);
+
+  // CONSUMER SLOT AND LOCK
+  logic      locked_r;
+  logic      cons_valid_r;
+  slot_idx_t cons_slot_r;
+  slot_idx_t cons_next_r;
+  slot_idx_t cons_next;
+
+  assign cons_next = slot_add(i_cons_slot, slot_idx_t'(1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      locked_r     <= 1'b0;
+      cons_valid_r <= 1'b0;
+      cons_slot_r  <= '0;
+      cons_next_r  <= '0;
+    end else begin
+      locked_r     <= i_tb.locked;
+      cons_valid_r <= i_cons_valid;
+      cons_slot_r  <= i_cons_slot;
+      cons_next_r  <= cons_next;
+    end
+  end
+
+  // Ports answer only for the consumer slot and the next one, judged in the request cycle.
+  function automatic logic in_table(input slot_idx_t slot);
+    in_table = i_cons_valid && ((slot == i_cons_slot) || (slot == cons_next));
+  endfunction
+
+  // ARRIVAL CHECKS
+  logic                     admit_valid;
+  logic      [STREAM_W-1:0] admit_stream;
+  sect_rec_t                admit_rec;
+  logic                     admit_rej_slot;
+  logic                     admit_rej_late;
+  logic                     admit_rej_range;
+
+  gfh_sect_admit u_admit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_locked    (locked_r),
+      .i_open      (UL ? i_cfg.ul_open : i_cfg.dl_open),
+      .i_close     (UL ? i_cfg.ul_close : i_cfg.dl_close),
+      .i_car       (i_car),
+      .i_cons_valid(cons_valid_r),
+      .i_cons_slot (cons_slot_r),
+      .i_cons_next (cons_next_r),
+      .i_rec_valid (i_rec_valid),
+      .i_rec       (i_rec),
+      .o_valid     (admit_valid),
+      .o_stream    (admit_stream),
+      .o_rec       (admit_rec),
+      .o_rej_slot  (admit_rej_slot),
+      .o_rej_late  (admit_rej_late),
+      .o_rej_range (admit_rej_range)
+  );
+
+  // QUEUE ADMISSION
+  // A record that finds its stream's queue full is dropped whatever its other checks say.
+  logic [NSTREAM-1:0] lane_full;
+  logic               drop;
+  logic               admit_reject;
+  logic               push;
+
+  assign drop         = admit_valid && lane_full[admit_stream];
+  assign admit_reject = admit_rej_slot || admit_rej_late || admit_rej_range;
+  assign push         = admit_valid && !lane_full[admit_stream] && !admit_reject;
+
+  // REQUEST REGISTERS
+  logic                       lk1_valid_r;
+  logic      [     CAR_W-1:0] lk1_carrier_r;
+  slot_idx_t                  lk1_slot_r;
+  logic      [     SYM_W-1:0] lk1_sym_r;
+  logic      [     PRB_W-1:0] lk1_prb_r;
+  logic      [     CAR_W-1:0] lk2_carrier_r;
+  logic      [     CAR_W-1:0] lk3_carrier_r;
+  logic                       ls1_valid_r;
+  logic      [     CAR_W-1:0] ls1_carrier_r;
+  slot_idx_t                  ls1_slot_r;
+  logic      [     SYM_W-1:0] ls1_sym_r;
+  logic      [     CAR_W-1:0] ls2_carrier_r;
+  logic                       list1_valid_r;
+  logic      [  STREAM_W-1:0] list1_stream_r;
+  slot_idx_t                  list1_slot_r;
+  logic      [     SYM_W-1:0] list1_sym_r;
+  logic      [LIST_IDX_W-1:0] list1_idx_r;
+  logic      [  STREAM_W-1:0] list2_stream_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lk1_valid_r   <= 1'b0;
+      ls1_valid_r   <= 1'b0;
+      list1_valid_r <= 1'b0;
+    end else begin
+      lk1_valid_r   <= i_lk_req && in_table(i_lk_slot);
+      ls1_valid_r   <= i_ls_req && in_table(i_ls_slot);
+      list1_valid_r <= i_list_req && in_table(i_list_slot);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lk1_carrier_r  <= i_lk_carrier;
+    lk1_slot_r     <= i_lk_slot;
+    lk1_sym_r      <= i_lk_sym;
+    lk1_prb_r      <= i_lk_prb;
+    lk2_carrier_r  <= lk1_carrier_r;
+    lk3_carrier_r  <= lk2_carrier_r;
+    ls1_carrier_r  <= i_ls_carrier;
+    ls1_slot_r     <= i_ls_slot;
+    ls1_sym_r      <= i_ls_sym;
+    ls2_carrier_r  <= ls1_carrier_r;
+    list1_stream_r <= i_list_stream;
+    list1_slot_r   <= i_list_slot;
+    list1_sym_r    <= i_list_sym;
+    list1_idx_r    <= i_list_idx;
+    list2_stream_r <= list1_stream_r;
+  end
+
+  // LANES
+  // Lane s serves stream s, so layer l of carrier c is lane c * NLAYER + l.
+  logic        [NSTREAM-1:0]                 lane_rej_slot;
+  logic        [NSTREAM-1:0]                 lane_rej_overlap;
+  logic        [NSTREAM-1:0]                 lane_rej_full;
+  sect_entry_t [NSTREAM-1:0]                 lane_lk_entry;
+  logic        [NSTREAM-1:0][    NPRB_W-1:0] lane_ls_alloc;
+  ul_sect_t    [NSTREAM-1:0]                 lane_list_sect;
+  logic        [NSTREAM-1:0][SECT_CNT_W-1:0] lane_list_count;
+
+  for (genvar s = 0; s < NSTREAM; s++) begin : g_lane
+    gfh_sect_lane #(
+        .UL(UL)
+    ) u_lane (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_push       (push && (admit_stream == STREAM_W'(s))),
+        .i_push_rec   (admit_rec),
+        .o_full       (lane_full[s]),
+        .i_cons_valid (cons_valid_r),
+        .i_cons_slot  (cons_slot_r),
+        .i_cons_next  (cons_next_r),
+        .o_rej_slot   (lane_rej_slot[s]),
+        .o_rej_overlap(lane_rej_overlap[s]),
+        .o_rej_full   (lane_rej_full[s]),
+        .i_lk_valid   (lk1_valid_r && (lk1_carrier_r == CAR_W'(s / NLAYER))),
+        .i_lk_slot    (lk1_slot_r),
+        .i_lk_sym     (lk1_sym_r),
+        .i_lk_prb     (lk1_prb_r),
+        .o_lk_entry   (lane_lk_entry[s]),
+        .i_ls_valid   (ls1_valid_r && (ls1_carrier_r == CAR_W'(s / NLAYER))),
+        .i_ls_slot    (ls1_slot_r),
+        .i_ls_sym     (ls1_sym_r),
+        .o_ls_alloc   (lane_ls_alloc[s]),
+        .i_list_valid (list1_valid_r && (list1_stream_r == STREAM_W'(s))),
+        .i_list_slot  (list1_slot_r),
+        .i_list_sym   (list1_sym_r),
+        .i_list_idx   (list1_idx_r),
+        .o_list_sect  (lane_list_sect[s]),
+        .o_list_count (lane_list_count[s])
+    );
+  end
+
+  // LOOKUP RESULTS
+  sect_entry_t [NLAYER-1:0]             lk_entry_nxt;
+  logic        [NLAYER-1:0][NPRB_W-1:0] ls_alloc_nxt;
+  logic        [NLAYER-1:0][NPRB_W-1:0] ls3_alloc_r;
+
+  always_comb begin
+    for (int l = 0; l < NLAYER; l++) begin
+      lk_entry_nxt[l] = lane_lk_entry[int'(lk3_carrier_r)*NLAYER+l];
+      ls_alloc_nxt[l] = lane_ls_alloc[int'(ls2_carrier_r)*NLAYER+l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lk_entry  <= '0;
+      ls3_alloc_r <= '0;
+      o_ls_alloc  <= '0;
+    end else begin
+      o_lk_entry  <= lk_entry_nxt;
+      ls3_alloc_r <= ls_alloc_nxt;
+      o_ls_alloc  <= ls3_alloc_r;
+    end
+  end
+
+  assign o_list_sect  = lane_list_sect[list2_stream_r];
+  assign o_list_count = lane_list_count[list2_stream_r];
+
+  // COUNTERS AND INTERRUPT
+  logic     [LANE_CNT_W-1:0] rej_slot_sum;
+  logic     [LANE_CNT_W-1:0] rej_overlap_sum;
+  logic     [LANE_CNT_W-1:0] rej_full_sum;
+  cnt_inc_t                  cnt_nxt;
+  logic                      any_reject;
+
+  always_comb begin
+    rej_slot_sum    = LANE_CNT_W'(admit_valid && !drop && admit_rej_slot);
+    rej_overlap_sum = '0;
+    rej_full_sum    = '0;
+    for (int s = 0; s < NSTREAM; s++) begin
+      rej_slot_sum    = rej_slot_sum + LANE_CNT_W'(lane_rej_slot[s]);
+      rej_overlap_sum = rej_overlap_sum + LANE_CNT_W'(lane_rej_overlap[s]);
+      rej_full_sum    = rej_full_sum + LANE_CNT_W'(lane_rej_full[s]);
+    end
+    cnt_nxt                = '0;
+    cnt_nxt[C_REJ_SLOT]    = CNT_INC_W'(rej_slot_sum);
+    cnt_nxt[C_REJ_LATE]    = CNT_INC_W'(admit_valid && !drop && admit_rej_late);
+    cnt_nxt[C_REJ_RANGE]   = CNT_INC_W'(admit_valid && !drop && admit_rej_range);
+    cnt_nxt[C_REJ_OVERLAP] = CNT_INC_W'(rej_overlap_sum);
+    cnt_nxt[C_REJ_FULL]    = CNT_INC_W'(rej_full_sum);
+    cnt_nxt[C_DROP]        = CNT_INC_W'(drop);
+  end
+
+  assign any_reject = (admit_valid && !drop && admit_reject) || (|lane_rej_slot) ||
+      (|lane_rej_overlap) || (|lane_rej_full);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cnt_inc <= '0;
+      o_irq_evt <= '0;
+    end else begin
+      o_cnt_inc                  <= cnt_nxt;
+      o_irq_evt                  <= '0;
+      o_irq_evt[IRQ_SECT_REJECT] <= any_reject;
+    end
+  end
+
+  // UNUSED INPUTS
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_tb.now, i_tb.slot, i_tb.sym, i_tb.sym_start, i_tb.step, i_cfg};
+
+  // ASSERTIONS
+  if (SECT_LK_LAT != 4 || SECT_LIST_LAT != 2) begin : g_latency_check
+    $error("gfh_sect_table: pipeline built for SECT_LK_LAT 4 and SECT_LIST_LAT 2");
+  end
+
+`ifndef SYNTHESIS
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !lane_full[admit_stream])
+  else $error("gfh_sect_table: push into a full record queue");
+`endif
+
+endmodule
