@@ -1,0 +1,225 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``gfh_top`` through its ports only. Behavioural models stand in for the
+25GbE MAC, the lower PHY, the board timing block and the APB master, and every expected value comes
+from the C reference model over DPI. One Verilator build runs every test, selected with
+``+test=<name> +seed=<n>``. A run prints ``PASS <name>`` or ``FAIL <name>: <reason>`` and exits
+non-zero on failure. A cycle watchdog ends a hung test as a failure. Runs start from random initial
+state (``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``).
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - What it does
+   * - MAC model
+     - Sends frames at line rate, 8 bytes per 390.625 MHz cycle, back to back or with idle gaps. On
+       transmit it applies backpressure of at most 256 low ``tready`` cycles inside a frame, counted
+       from the frame's first accepted beat to its ``tlast``, and optionally 50 us stalls between a
+       ``tlast`` and the next frame's first beat. A MAC-domain reset cuts the frame in progress, and
+       traffic resumes in the first cycle after it.
+   * - PHY model
+     - Takes every radio TX packet, checks ``tuser``, checks that it ends 5 us before air time and
+       compares it bit-exact with the model. On radio RX it sends uplink symbol n a fixed 200 cycles
+       after the strobe of symbol n + 1, carrier 0 then carrier 1.
+   * - Timing model
+     - Drives ``i_tod`` and ``i_pps`` with the setup and hold of the interface specification, keeps
+       the testbench's own time (lock, steps, the frame-ID wrap) and checks every symbol strobe
+       against it. It starts each symbol's play-out in the model and applies the DL boundary.
+   * - APB master
+     - Handles wait states, captures ``PSLVERR`` and can start an access in the first cycle after
+       a reset.
+   * - Scoreboards
+     - Radio output per carrier-symbol, bit-exact. Egress frames per stream, header and payload,
+       bit-exact, with sequence IDs consecutive modulo 256, no frame after its deadline, and every
+       packet of the model either sent or counted as a drop.
+   * - Burst check
+     - At the MAC TX port, the bytes of every interval stay within rate × interval + bucket. We
+       check this with a virtual bucket over all intervals, and report the largest 2 us window.
+   * - Assertions
+     - AXI4-Stream stability and no gaps inside a packet on radio TX and MAC TX, ``tkeep`` shape,
+       radio RX ``tready``, two APB wait states, nothing presented during a reset, one-cycle
+       strobe, known control outputs after reset.
+
+The PPS input is asynchronous, so we allow the strobe and ``TIME_CYCLE`` to differ by one cycle from
+the testbench's time. Tests keep their frames at least 2 us inside every window edge, because the
+arrival time inside the block is a few cycles after ``tlast`` at the MAC port.
+
+Counters that the model predicts are compared after each test. ``TIME_STEP``, ``MAC_ERROR``,
+``UNDERRUN`` and ``ING_DROP`` are compared with the testbench's own count of what it sent.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``time_lock``
+     - No strobe and no lock before the first PPS. Lock, strobe timing and order, ``TIME_CYCLE``,
+       ``IRQ_STATUS.LOCK`` and ``o_irq``. A PPS that agrees with the running time is not a step.
+     - time base
+   * - ``time_wrap_pps``
+     - Strobes through the frame-ID wrap, which falls on the long-CP symbol 0 of frame 0. A PPS at
+       the wrap is not a step.
+     - DR1, corner case frame-ID wrap
+   * - ``time_step``
+     - A forward step of 10 us and a backward step of 40 us in mid-symbol. ``TIME_STEP`` counter,
+       ``IRQ_STATUS.TIME_STEP``, strobes follow the new time.
+     - corner case time step
+   * - ``csr_reset_values``
+     - Reset value of every register, counter and a sample of weight words. Read-only words refuse
+       writes. Staged group words read their active value until the commit word. Ignored bits read
+       0. ``IRQ_STATUS`` write-1-to-clear. Commit register read-back. Counters clear on write.
+     - register map
+   * - ``csr_reject``
+     - Each reject reason from 1 to 12 (4 is never reported), from a write that breaks only that
+       rule. ``STATUS.REASON``, ``IRQ_STATUS.CFG_REJECT``, no active value changed, and a staged bad
+       word rejected again at the next commit.
+     - configuration checks
+   * - ``csr_bringup``
+     - The bring-up commands of the requirements are accepted and read back.
+     - bring-up
+   * - ``csr_apb_after_reset``
+     - A read and a write in the first cycle after a core reset.
+     - reset rule
+   * - ``csr_apb_errors``
+     - Every ``PSTRB`` other than 0xF, unmapped and misaligned addresses end with ``PSLVERR`` and
+       change nothing.
+     - APB errors
+   * - ``csr_commit_pending``
+     - Weight write and second commit while a DL commit is pending end with ``PSLVERR``, reason 13
+       and ``COMMIT_ERR``. Reads and the UL direction go on. The commit applies at its boundary, and
+       one aimed at a passed slot applies at the next boundary with ``DL_LATE_COMMIT``.
+     - beam commit
+   * - ``dl_basic``
+     - Bring-up, weights of 4 beams committed, C-plane then U-plane for 2 symbols, 4 layers.
+     - downlink path
+   * - ``dl_uplane_first``
+     - U-plane of 2 symbols before their C-plane.
+     - corner case U-plane first
+   * - ``dl_random_order``
+     - Single-PRB frames of 3 symbols and 4 layers in random order with random gaps.
+     - any order within the window
+   * - ``dl_widths``
+     - Every width from 8 to 16, with full-range samples at 15 and 16 to reach saturation.
+     - BFP, numerical exactness
+   * - ``dl_missing``
+     - PRBs named by a section and never sent are zero-filled and counted ``MISSING``.
+     - delivered once or counted missing
+   * - ``dl_early_late_dup``
+     - Early, late and duplicate PRBs are dropped and counted, the first copy is played.
+     - jitter buffer accounting
+   * - ``dl_malformed_gap``
+     - Wrong length, reserved bit, symbol count, width, PRB range, unknown stream, UL U-plane type,
+       other Ethertype, disabled layer, MAC error and a sequence gap of 3 are counted where the
+       interface specification says, and good data still plays.
+     - receive checks
+   * - ``dl_full_size``
+     - 273 PRBs, 4 layers, 9-bit BFP, 2 symbols, frames of 53 and of 273 PRBs.
+     - full allocation
+   * - ``dl_frame_wrap``
+     - Traffic for the last 2 symbols of frame 255 and the first 2 of frame 0, with a PPS at the
+       wrap. No early, late, missing, underrun or step.
+     - DR1
+   * - ``dl_cplane_burst``
+     - 16 full-band 14-symbol sections (DL and UL of all 8 streams) back to back at line rate, amid
+       the first symbol's U-plane of both carriers. No ingress drop, no C-plane drop, no
+       unscheduled or missing PRB.
+     - DR2, DR3
+   * - ``dl_cplane_64``
+     - 65 single-symbol sections on each of the 8 streams, back to back at line rate. 64 are
+       accepted per layer-symbol, the 65th is rejected as full, nothing is dropped or missing.
+     - second review, 64 sections per layer-symbol
+   * - ``dl_beam_partial``
+     - Commit A, commit B, write antenna 0, commit. The played row is {C0, B1..B7}.
+     - DR4
+   * - ``dl_beam_after_reset``
+     - A single antenna written right after reset reads back with zeros around it and plays so.
+     - DR4
+   * - ``dl_beam_uncommitted``
+     - A beam written but never committed plays zeros.
+     - uncommitted bank never read
+   * - ``dl_commit_step``
+     - A forward step skips the boundary of a pending commit, which applies late at the next one.
+     - corner case commit racing the boundary
+   * - ``dl_width_change``
+     - ``CAR_CFG`` mant 9 to 12 applies from slot s_w + 2. A symbol of slot s_w + 1 sent at width 9
+       after the write still plays.
+     - width change at run time
+   * - ``dl_step_forward``
+     - A 10 us forward step passes a symbol with sections. Its PRBs are counted missing and it is
+       not played.
+     - DR7
+   * - ``dl_step_backward``
+     - A 40 us backward step after a symbol played. It is not played again.
+     - DR7
+   * - ``ul_basic``
+     - UL C-plane through the MAC, UL weights committed, capture and 6 packets compared with the
+       model.
+     - uplink path
+   * - ``ul_commit_first_symbol``
+     - Lock just after the air time of symbol 0, so that symbol is the first captured. Its capture
+       is the UL boundary, and the commit aimed at its slot applies there.
+     - beam commit, uplink
+   * - ``ul_seq_wrap``
+     - 65 UL sections of 4 PRBs on one layer over 5 symbols. 320 packets with IDs through 255 and
+       back to 0, the 65th section rejected as full.
+     - consecutive IDs modulo 256
+   * - ``ul_shaper``
+     - Shaper at 1,000 Mb/s with a 1,600-byte bucket. The burst check must see a peak near the
+       bucket and never above it.
+     - burst bound
+   * - ``ul_width_change``
+     - ``CAR_CFG`` mant 9 to 12 written in slot s_w. Packets of slot s_w + 1 leave at width 9, those
+       of slot s_w + 2 at width 12.
+     - second review, width change
+   * - ``ul_frame_wrap``
+     - UL sections and packets of the last 2 symbols of frame 255 and the first 2 of frame 0, with a
+       PPS at the wrap. No section rejected, every packet in its window.
+     - DR1
+   * - ``ul_mtu_split``
+     - Sections of 120, 60 and 50 PRBs split at the 1,500-byte MTU.
+     - corner case MTU split
+   * - ``ul_jumbo``
+     - A 273-PRB section at width 16 split at the 9,000-byte MTU.
+     - corner case MTU split
+   * - ``ul_window_drop``
+     - A 15 us transmit window under full load drops packets, counted, with IDs consecutive.
+     - no packet after its window
+   * - ``ul_mac_stall``
+     - Backpressure inside frames and 50 us stalls between frames under full load. Late frames are
+       dropped, IDs stay consecutive, drops are counted and no frame leaves late.
+     - DR6
+   * - ``ul_step_backward``
+     - A 20 us backward step while packets are queued. Nothing is sent twice, discards are
+       counted.
+     - review case on capture after a backward step
+   * - ``reset_mac_traffic``
+     - MAC-domain reset in the middle of a received frame while uplink jumbo frames leave. An APB
+       access and a received frame in the first cycle after it. IDs restart at 0 and stay
+       consecutive, jumbo frames are still sent, lost frames are counted.
+     - DR5
+   * - ``reset_core_traffic``
+     - Core-domain reset while an uplink frame is on the MAC port. The frame ends with the error
+       flag. An APB access, radio RX beats and a received frame start in the first cycle after the
+       reset, then a second bring-up with traffic. IDs stay consecutive and jumbo frames are still
+       sent.
+     - DR5
+
+Every test also runs the burst check, the sequence check and the assertions above.
+
+Not checked here
+----------------
+
+- The sustained-load, uplink-completion and burst-bound targets over 40 slots belong to the
+  full-size run, not to these short tests.
+- Frames that reach the MAC side within a few cycles of a core reset may be dropped there or
+  counted late by the core, so ``reset_core_traffic`` does not compare counters with the model.

@@ -1,0 +1,431 @@
+`timescale 1ps / 1ps
+/* verilator lint_off IMPURE */
+module gfh_tb_mac
+  import gfh_pkg::*;
+  import gfh_model_pkg::*;
+  import gfh_tb_pkg::*;
+(
+    input  logic                  i_mac_clk,
+    output logic                  o_mac_rst_n,
+    // RX, towards the block
+    output logic                  o_rx_tvalid,
+    output logic [     MAC_W-1:0] o_rx_tdata,
+    output logic [MAC_KEEP_W-1:0] o_rx_tkeep,
+    output logic                  o_rx_tlast,
+    output logic                  o_rx_tuser,
+    // TX, from the block
+    input  logic                  i_tx_tvalid,
+    input  logic [     MAC_W-1:0] i_tx_tdata,
+    input  logic [MAC_KEEP_W-1:0] i_tx_tkeep,
+    input  logic                  i_tx_tlast,
+    input  logic                  i_tx_tuser,
+    output logic                  o_tx_tready
+);
+
+  localparam int STALL_50US = 19532;  // MAC cycles
+  localparam int INFRAME_STALL_MAX = 256;
+
+  // RX STATE
+  rx_frame rx_queue[$];
+  rx_frame rx_current;
+  int rx_pos;
+  int rx_gap_count;
+  int rx_sent;
+  int rx_cut;
+  int rx_bad_sent;
+  int rx_beats;
+  int reset_cycles_left = 16;
+  bit reset_first_cycle;  // set for the first cycle after a MAC reset
+  int mac_resets;
+  int rx_core_reset_frames;
+  bit core_release_armed;
+  longint rx_after_release_cyc;
+  int core_up_cycles;
+
+  always @(posedge i_mac_clk) core_up_cycles <= (tb_top.rst_n !== 1'b1) ? 0 : core_up_cycles + 1;
+
+  initial begin
+    o_mac_rst_n = 1'b0;
+    o_rx_tvalid = 1'b0;
+    o_rx_tdata  = '0;
+    o_rx_tkeep  = '0;
+    o_rx_tlast  = 1'b0;
+    o_rx_tuser  = 1'b0;
+    o_tx_tready = 1'b1;
+  end
+
+  task automatic send(rx_frame frame);
+    /*verilator no_inline_task*/
+    rx_queue.push_back(frame);
+  endtask
+
+  function automatic bit rx_idle();
+    /*verilator no_inline_task*/
+    return rx_queue.size() == 0 && rx_current == null;
+  endfunction
+
+  task automatic wait_rx_idle();
+    /*verilator no_inline_task*/
+    while (!rx_idle()) @(posedge i_mac_clk);
+  endtask
+
+  // Holds the MAC domain in reset for a number of cycles; traffic resumes in the first cycle after
+  task automatic reset_domain(int cycles);
+    /*verilator no_inline_task*/
+    reset_cycles_left = cycles;
+    while (reset_cycles_left > 0) @(posedge i_mac_clk);
+  endtask
+
+  // RX DRIVER
+  initial begin
+    forever begin
+      @(posedge i_mac_clk);
+      if (reset_cycles_left > 0) begin
+        reset_cycles_left--;
+        o_mac_rst_n <= 1'b0;
+        o_rx_tvalid <= 1'b0;
+        o_rx_tlast  <= 1'b0;
+        if (rx_current != null) begin
+          rx_cut++;
+          rx_current = null;
+        end
+        rx_gap_count = 0;
+        if (reset_cycles_left == 0) begin
+          mac_resets++;
+          tx_reset_seq();
+        end
+        continue;
+      end
+      o_mac_rst_n <= 1'b1;
+      if (rx_current == null && rx_queue.size() > 0) begin
+        if (rx_queue[0].after_core_release && !(core_release_armed && tb_top.rst_n === 1'b1)) begin
+          // held for the core reset to end
+        end else if (rx_gap_count < rx_queue[0].gap) begin
+          rx_gap_count++;
+        end else begin
+          rx_current = rx_queue.pop_front();
+          rx_pos = 0;
+          rx_gap_count = 0;
+          if (rx_current.after_core_release) begin
+            core_release_armed   = 0;
+            rx_after_release_cyc = cyc_now();
+          end
+          // The MAC side drops frames that start while the core is in reset
+          if (tb_top.rst_n !== 1'b1 || core_up_cycles < 16) begin
+            rx_current.to_model = 0;
+            rx_core_reset_frames++;
+          end
+        end
+      end
+      if (rx_current == null) begin
+        o_rx_tvalid <= 1'b0;
+        o_rx_tlast  <= 1'b0;
+        o_rx_tdata  <= MAC_W'($urandom());
+        o_rx_tkeep  <= MAC_KEEP_W'($urandom());
+        o_rx_tuser  <= 1'b0;
+      end else begin
+        logic [MAC_W-1:0] data;
+        logic [MAC_KEEP_W-1:0] keep;
+        bit last;
+        data = '0;
+        keep = '0;
+        for (int b = 0; b < 8; b++) begin
+          if (rx_pos + b < rx_current.data.size()) begin
+            data[8*b+:8] = rx_current.data[rx_pos+b];
+            keep[b] = 1'b1;
+          end
+        end
+        last = (rx_pos + 8 >= rx_current.data.size());
+        o_rx_tvalid <= 1'b1;
+        o_rx_tdata  <= data;
+        o_rx_tkeep  <= keep;
+        o_rx_tlast  <= last;
+        o_rx_tuser  <= last ? rx_current.mac_error : 1'($urandom());
+        rx_beats++;
+        rx_pos += 8;
+        if (last) begin
+          rx_current.last_cyc = cyc_now();
+          rx_sent++;
+          if (rx_current.mac_error) rx_bad_sent++;
+          if (rx_current.to_model && !rx_current.mac_error) model_rx(rx_current);
+          rx_current = null;
+        end
+      end
+    end
+  end
+
+  function automatic void model_rx(rx_frame frame);
+    byte unsigned buffer[M_FRAME_BYTES];
+    int outcome;
+    /*verilator no_inline_task*/
+    foreach (frame.data[i]) buffer[i] = frame.data[i];
+    outcome = gfh_dpi_rx_frame(buffer, frame.data.size(), now_at(frame.last_cyc));
+    if (verbose > 1)
+      tb_note($sformatf("mac rx frame %0d bytes outcome %0d", frame.data.size(), outcome));
+  endfunction
+
+  // TX SINK AND SCOREBOARD
+  int tx_mode;  // 0 always ready, 1 stalls inside frames, 2 also 50 us stalls between frames
+  int tx_between_stall_pct = 30;
+  int tx_between_stall_cycles = STALL_50US;
+  bit tx_in_frame;
+  int tx_frame_low;
+  int tx_stall_left;
+  int tx_inframe_burst_left;
+  bytes_t tx_bytes;
+  int tx_frames;
+  int tx_error_frames;
+  int tx_long_stalls;
+  int tx_max_frame;
+  int tx_seq_next[NSTREAM];
+  bit tx_seq_started[NSTREAM];
+  int tx_next_index[NSTREAM];
+  int tx_skipped[NSTREAM];
+  int tx_sent[NSTREAM];
+  bit tx_check_model = 1;
+  int tx_late_frames;
+  int tx_jumbo_frames;
+  int tx_sent_flushed;
+
+  // Burst bound at the MAC port
+  real bucket_level;  // bytes above the shaper's long-term rate
+  real bucket_peak;
+  longint last_beat_ps;
+  longint window_ps[$];
+  int window_bytes[$];
+  int window_sum;
+  int window_peak;
+
+  function automatic void tx_reset_seq();
+    /*verilator no_inline_task*/
+    for (int s = 0; s < NSTREAM; s++) begin
+      tx_seq_next[s] = 0;
+      tx_seq_started[s] = 0;
+    end
+  endfunction
+
+  function automatic void burst_check(int bytes);
+    longint t;
+    real rate_bytes_per_ps;
+    real allowed;
+    /*verilator no_inline_task*/
+    t = longint'($time);
+    rate_bytes_per_ps = real'(rate_mbps) * 1.0e6 / 8.0 / 1.0e12;
+    bucket_level -= rate_bytes_per_ps * real'(t - last_beat_ps);
+    if (bucket_level < 0.0) bucket_level = 0.0;
+    bucket_level += real'(bytes);
+    last_beat_ps = t;
+    if (bucket_level > bucket_peak) bucket_peak = bucket_level;
+    if (bucket_level > real'(bucket_bytes) + 0.5)
+      tb_fail($sformatf(
+              "MAC TX burst bound broken: %0.1f bytes over rate x interval, bucket %0d",
+              bucket_level,
+              bucket_bytes
+              ));
+    window_ps.push_back(t);
+    window_bytes.push_back(bytes);
+    window_sum += bytes;
+    while (window_ps.size() > 0 && window_ps[0] <= t - 2_000_000) begin
+      window_sum -= window_bytes.pop_front();
+      void'(window_ps.pop_front());
+    end
+    if (window_sum > window_peak) window_peak = window_sum;
+    allowed = rate_bytes_per_ps * 2.0e6 + real'(bucket_bytes);
+    if (real'(window_sum) > allowed)
+      tb_fail($sformatf("MAC TX sent %0d bytes in 2 us, bound %0.0f", window_sum, allowed));
+  endfunction
+
+  // TREADY
+  initial begin
+    forever begin
+      @(posedge i_mac_clk);
+      if (tx_stall_left > 0) begin
+        tx_stall_left--;
+        o_tx_tready <= 1'b0;
+      end else if (tx_mode >= 1 && tx_in_frame && tx_frame_low < INFRAME_STALL_MAX - 8 &&
+                   (tx_inframe_burst_left > 0 || $urandom_range(
+              99, 0
+          ) < 3)) begin
+        if (tx_inframe_burst_left == 0) tx_inframe_burst_left = int'($urandom_range(8, 1));
+        tx_inframe_burst_left--;
+        tx_frame_low++;
+        o_tx_tready <= 1'b0;
+      end else begin
+        o_tx_tready <= 1'b1;
+      end
+    end
+  end
+
+  initial begin
+    tx_reset_seq();
+    forever begin
+      @(posedge i_mac_clk);
+      if (o_mac_rst_n !== 1'b1) begin
+        tx_bytes = {};
+        tx_in_frame = 0;
+        continue;
+      end
+      if (i_tx_tvalid === 1'b1 && o_tx_tready === 1'b1) begin
+        int keep_bytes;
+        if ($isunknown({i_tx_tdata, i_tx_tkeep, i_tx_tlast, i_tx_tuser}))
+          tb_fail("MAC TX beat with unknown bits");
+        keep_bytes = 0;
+        for (int b = 0; b < 8; b++) begin
+          if (i_tx_tkeep[b]) begin
+            tx_bytes.push_back(i_tx_tdata[8*b+:8]);
+            keep_bytes++;
+          end
+        end
+        if (!i_tx_tlast && i_tx_tkeep != 8'hFF) tb_fail("MAC TX tkeep not all ones before tlast");
+        burst_check(keep_bytes);
+        tx_in_frame = !i_tx_tlast;
+        if (i_tx_tlast) begin
+          tx_frame_low = 0;
+          tx_inframe_burst_left = 0;
+          if (i_tx_tuser) begin
+            tx_error_frames++;
+          end else begin
+            tx_frame_done(tx_bytes);
+          end
+          tx_bytes = {};
+          if (tx_mode == 2 && $urandom_range(99, 0) < tx_between_stall_pct) begin
+            tx_stall_left = tx_between_stall_cycles;
+            tx_long_stalls++;
+          end
+        end
+      end
+    end
+  end
+
+  // The model's packet list restarts with a core reset
+  function automatic void core_reset_seen();
+    /*verilator no_inline_task*/
+    for (int s = 0; s < NSTREAM; s++) begin
+      tx_next_index[s] = 0;
+      tx_skipped[s] = 0;
+    end
+  endfunction
+
+  function automatic void tx_frame_done(bytes_t frame);
+    byte unsigned buffer[M_FRAME_BYTES];
+    byte unsigned expected[M_FRAME_BYTES];
+    bit [127:0] hdr_bits;
+    msg_hdr_t hdr;
+    int offset;
+    int stream;
+    int sym_idx;
+    int index;
+    int exp_len;
+    int info;
+    int e_sym;
+    int e_sect;
+    int e_start;
+    int e_num;
+    int e_width;
+    int e_deadline;
+    longint now;
+    /*verilator no_inline_task*/
+    tx_frames++;
+    if (frame.size() > tx_max_frame) tx_max_frame = frame.size();
+    if (frame.size() > 1600) tx_jumbo_frames++;
+    if (frame.size() > M_FRAME_BYTES) tb_fail($sformatf("MAC TX frame of %0d bytes", frame.size()));
+    foreach (frame[i]) buffer[i] = frame[i];
+    if (gfh_dpi_frame_parse(buffer, frame.size(), hdr_bits, offset) < 0)
+      tb_fail($sformatf("MAC TX frame of %0d bytes does not parse", frame.size()));
+    hdr = msg_hdr_t'(hdr_bits);
+    if (hdr.msg_type != MSG_UL_U)
+      tb_fail($sformatf("MAC TX frame of message type %0d", hdr.msg_type));
+    stream = int'(hdr.carrier) * NLAYER + int'(hdr.layer);
+
+    // Sequence IDs
+    if (int'(hdr.seq_id) != tx_seq_next[stream])
+      tb_fail($sformatf(
+              "stream %0d sequence ID %0d, expected %0d", stream, hdr.seq_id, tx_seq_next[stream]));
+    tx_seq_next[stream] = (tx_seq_next[stream] + 1) % 256;
+    tx_sent[stream]++;
+    if (!tx_check_model) return;
+
+    // Against the model
+    sym_idx = int'(slot_of(hdr.frame, hdr.subframe, hdr.slot[0])) * 14 + int'(hdr.start_sym);
+    index   = gfh_dpi_ul_find(stream, sym_idx, int'(hdr.section_id), int'(hdr.start_prb));
+    if (index < 0)
+      tb_fail($sformatf(
+              "stream %0d sent a packet the model does not have: sym %0d section %0d prb %0d",
+              stream,
+              sym_idx,
+              hdr.section_id,
+              hdr.start_prb
+              ));
+    if (index < tx_next_index[stream])
+      tb_fail($sformatf(
+              "stream %0d packet %0d sent again or out of order (next %0d)",
+              stream,
+              index,
+              tx_next_index[stream]
+              ));
+    for (int k = tx_next_index[stream]; k < index; k++) begin
+      info = gfh_dpi_ul_packet_info(stream, k, e_sym, e_sect, e_start, e_num, e_width, e_deadline);
+      if (info == 0) tx_skipped[stream]++;
+    end
+    tx_next_index[stream] = index + 1;
+    info =
+        gfh_dpi_ul_packet_info(stream, index, e_sym, e_sect, e_start, e_num, e_width, e_deadline);
+    if (info == 1) begin
+      tx_sent_flushed++;
+      tb_info($sformatf("stream %0d sent packet %0d that was queued at a time step", stream, index
+              ));
+    end
+    exp_len = gfh_dpi_ul_packet_frame(stream, index, int'(hdr.seq_id), expected);
+    if (exp_len < 0)
+      tb_fail($sformatf("stream %0d packet %0d sent before the model captured it", stream, index));
+    if (exp_len != frame.size())
+      tb_fail($sformatf(
+              "stream %0d packet %0d: %0d bytes, model %0d", stream, index, frame.size(), exp_len));
+    for (int i = 0; i < exp_len; i++) begin
+      if (expected[i] != frame[i]) begin
+        int wrong;
+        bytes_t model_bytes;
+        wrong = 0;
+        for (int k = 0; k < exp_len; k++) begin
+          model_bytes.push_back(expected[k]);
+          if (expected[k] != frame[k]) wrong++;
+        end
+        tb_fail($sformatf(
+                {
+                  "stream %0d packet %0d (symbol %0d, PRB %0d+%0d): %0d of %0d bytes differ, ",
+                  "first at byte %0d; sent %s, model %s"
+                },
+                stream,
+                index,
+                e_sym,
+                e_start,
+                e_num,
+                wrong,
+                exp_len,
+                i,
+                hex_bytes(
+                    frame, i, 16
+                ),
+                hex_bytes(
+                    model_bytes, i, 16
+                )
+                ));
+      end
+    end
+
+    // Window at the MAC port, the last byte leaving now
+    now = now_tb();
+    if (tdiff(now, e_deadline) > 0) begin
+      tx_late_frames++;
+      tb_fail($sformatf(
+              "stream %0d packet %0d left %0d cycles after its deadline",
+              stream,
+              index,
+              tdiff(
+                  now, e_deadline
+              )
+              ));
+    end
+  endfunction
+
+endmodule
