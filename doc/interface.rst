@@ -217,11 +217,15 @@ them by air time − 5 us. ``tvalid`` stays high from the first to the last beat
 PHY holds ``tready`` low. A packet that is not finished by its deadline still completes, with
 ``tlast``, and is counted as an underrun.
 
-Radio RX delivers uplink symbol n, both carriers, starting between air(n + 1) and air(n + 1) + 4,096
-cycles, where air(n + 1) is the air time of the next symbol. Beats of one carrier-symbol may have idle
-cycles between them, but the packet of carrier 1 must follow the one of carrier 0. ``tuser[7:4]`` must
-equal the symbol number of n. A packet whose symbol does not match, or that arrives outside that window,
-is discarded and counted in ``UL_SYM_DISCARD``.
+Radio RX delivers uplink symbol n, both carriers, where air(n + 1) is the air time of the next symbol.
+The first beat of carrier 0's packet must come at most 4,096 cycles after air(n + 1), and carrier 1's
+packet must follow it in the same symbol period (or, with carrier 0 disabled, start within those 4,096
+cycles). Beats of one carrier-symbol may have idle cycles between them, and a packet must hold whole
+PRBs. ``tuser[7:4]`` must equal the symbol number of n. A packet is discarded and counted once in
+``UL_SYM_DISCARD`` when the block is unlocked, its symbol does not match, it starts outside that timing,
+its carrier is disabled, or its symbol index is not ahead of the last one captured. Beats that arrive
+while the core is in reset are ignored, and after a reset the first packet taken is the first one that
+starts after an idle cycle or a ``tlast``.
 
 Radio timing
 ~~~~~~~~~~~~

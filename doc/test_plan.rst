@@ -147,6 +147,10 @@ Tests
    * - ``dl_beam_uncommitted``
      - A beam written but never committed plays zeros.
      - uncommitted bank never read
+   * - ``dl_commit_first_symbol``
+     - Lock 35 us before the air time of symbol 0, so that symbol is the first played. Its play-out
+       start is the DL boundary, and the commit aimed at its slot applies there.
+     - beam commit
    * - ``dl_commit_step``
      - A forward step skips the boundary of a pending commit, which applies late at the next one.
      - corner case commit racing the boundary

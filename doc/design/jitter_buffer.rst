@@ -146,3 +146,9 @@ rebase to ``o_head_sym``                                                3
 A read requested 11 or more cycles after the handshake of a PRB's third word sees the PRB as
 valid, plus one cycle for each play-out read of that bank in between. The 932 cycles of the last
 case are the bank limit of 7 writes in 8 cycles.
+
+A Yosys synthesis of ``gfh_dl_jb`` to the ASAP7 slow corner, with the RAMs modelled as registers
+and without placement, gives a worst path of 1.29 ns against the 1.628 ns period, from the
+decision stage into a bank FIFO. The bitmap reads use registered one-hot PRB selects because
+a binary select of the 13,104 valid bits left a single register driving several thousand loads.
+Layout has not been run.

@@ -175,5 +175,6 @@ one 272-PRB 14-symbol section, rows in use                 281
 The 64 sections stay below the 3,000-cycle target. The bench also checks every lookup, ls and
 list answer of both slots against a reference model after random traffic on all lanes, with
 lookups running during the writes, a consumer move while a lane was busy, and queue overflow.
-A synthesis of ``gfh_sect_lane`` and ``gfh_sect_admit`` to the ASAP7 slow corner without
-placement shows about 0.95 ns and 1.09 ns on the worst paths against the 1.628 ns period.
+A Yosys synthesis of ``gfh_sect_lane`` and ``gfh_sect_admit`` to the ASAP7 slow corner, with
+the RAMs modelled as registers and without placement, gives worst paths of 0.99 ns and 0.90 ns
+against the 1.628 ns period. Layout has not been run.

@@ -39,8 +39,8 @@ the symbol in its slot + txwin, reduced modulo P once. This takes 6 cycles. Laye
 For each layer below the layer count the copier reads list entry 0, which also returns the count, and
 then the rest of the list back to back. A layer with c entries takes c + 4 cycles, so a capture start
 takes at most 8 + 4 × 68 = 280 cycles, against the 24 cycles that separate the starts of the two
-carriers at the least. The queue of capture starts holds 4. Capture starts at most two per symbol
-period, plus two after a time step, so it cannot fill.
+carriers at the least. The queue of capture starts holds 4. Capture starts come at most two per
+symbol period, plus two after a time step, so it cannot fill.
 
 The copier also computes the packet count of each section, ceil(num / k), by comparing num with the
 multiples 1k to 9k. A descriptor for a full queue is dropped and counted in the stream's
@@ -98,8 +98,7 @@ flush in this or the previous cycle, therefore void the candidate. A voided or w
 simply picked again.
 
 After a grant, and after egress takes it, grants pause for 4 cycles so that the next decision sees the
-new beats in flight, available bytes and store space. Drops do not pause. Grants are therefore at
-least 8 cycles apart (measured), against about 16 cycles for the smallest frame at line rate.
+new beats in flight, available bytes and store space. Drops do not pause.
 
 Shaper
 ------
@@ -160,7 +159,7 @@ burst bound were checked on every cycle.
    * - Copy of 29 sections over 4 layers
      - 54 cycles from capture start to the last descriptor
    * - Grant spacing
-     - at least 8 cycles
+     - at least 8 cycles, against about 16 for the smallest frame at line rate
    * - Worst path at the slow corner (RVT, SS): Yosys and ABC, RAMs as flops, OpenROAD fanout
        buffering before placement, no wires
      - 1.24 ns against 1.628 ns. The shaper alone, 1.21 ns.

@@ -27,8 +27,9 @@ Symbol mapping and the capture decision
 The input register samples each beat together with the air symbol that ended last, derived from the
 time base in the same cycle. A first beat arriving in the very cycle of the symbol strobe therefore
 maps to the symbol the strobe closed. Beat position (half, subcarrier, PRB) is counted from the
-previous ``tlast``. Beats that arrive after reset before the first ``tlast`` are ignored and not
-counted, because their position in the carrier-symbol is unknown.
+previous ``tlast``. After reset, beats are ignored and not counted until the stream has been idle for
+a cycle or has ended a packet, because the rest of a packet cut by the reset cannot be placed. The
+block is unlocked after reset in any case, so nothing is lost that could have been captured.
 
 The decision on a carrier-symbol (c, n) is made 3 cycles after its first beat is presented. The
 carrier-symbol is captured when all of the following hold, and otherwise it is discarded and counted
@@ -45,7 +46,7 @@ The last rule keeps a symbol index that comes round again after a backward time 
 buffer half that may still hold its packets. After a large backward step it holds capture off until
 the time base passes the last captured symbol again.
 
-A captured carrier-symbol records its capture flag, symbol index, PRB count, layer count and width
+Each carrier-symbol records its capture flag, symbol index, PRB count, layer count and width
 (all from ``car_cfg_for_slot`` for n's slot) in a context register of its carrier. Later stages read
 that register by carrier. Carrier c's next carrier-symbol comes a symbol period later, well after the
 last write of the previous one.

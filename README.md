@@ -1,0 +1,86 @@
+# Gascoyne-FH
+
+Gascoyne-FH is a radio-unit fronthaul block in SystemVerilog. It connects one 25GbE MAC to the lower
+PHY of an 8T8R radio for two 100 MHz NR carriers at 30 kHz (273 PRBs, 4 layers and 8 antennas each).
+The downlink receives control and user-plane messages, decompresses block floating point, buffers each
+layer by symbol, beamforms 4 layers onto 8 antennas and plays each symbol to the radio on time. The
+uplink combines 8 antennas into 4 layers, compresses, and sends packets in deadline order through a
+token-bucket shaper.
+
+```
+                 MAC domain 390.625 MHz  |  core domain 614.4 MHz
+                                         |
+ MAC RX ──► crossing FIFO ───────────────┼──► frame store 16 KB ──► parser, checks, sequence
+                                         |          │ C-plane              │ DL U-plane
+                                         |          ▼                      ▼
+                                         |    section tables        BFP decompressor
+                                         |     DL      UL                  │
+                                         |     │        │                  ▼
+                                         |     │        │          jitter buffer 6 symbols × 8
+                                         |     ▼        │                  │
+ APB4 ──► CSR, counters, IRQ ──► weights DL ──► play-out ◄─────────────────┘
+                                         |     │   beamformer 4 × 4 cells ──► radio TX
+                                         |     │
+ radio RX ──► UL combiner 4 × 4 cells ◄── weights UL
+                  │
+                  ▼
+        compressor, capture buffer 2 symbols ──► transmit scheduler, EDF, shaper
+                                         |                    │
+ MAC TX ◄── sequence stamping ◄── crossing FIFO ◄── frame store 16 KB, release check
+                                         |
+ PPS, ToD ──► time base (symbol strobe to the lower PHY)
+```
+
+## Features
+
+- Ingress with a never-stalled crossing FIFO, a store-and-forward frame store, whole-frame checks,
+  per-stream sequence tracking and every drop counted.
+- Section tables with 8 parallel stream writers, two tagged slot buffers, overlap and 64-section
+  checks, and per-layer-symbol counts.
+- BFP decompression and compression at widths 8 to 16, 4 REs per clock.
+- DL jitter buffer of 6 symbols per layer stream with per-PRB valid bitmaps and early, late,
+  duplicate and missing accounting.
+- Shadow-banked beam weights per direction with commit at a slot boundary and a committed bit.
+- DL beamformer and UL combiner from one systolic complex-MAC cell with two-stage multipliers and
+  one rounding.
+- Play-out scheduler with credit-based read-ahead, underrun counting and time-step rebase.
+- UL capture, earliest-deadline-first transmit scheduler, MTU split, token-bucket shaper and a window
+  check at grant and at release.
+- Egress with header builder, realigner, frame store and sequence stamping on the MAC side.
+- APB4 registers with configuration validation, 128 saturating counters and interrupts.
+
+The specification is `doc/interface.rst` with the register map in `doc/registers.rst`. Unit notes are in
+`doc/design/`, the test plan in `doc/test_plan.rst` and the review table in `doc/design_review.rst`. The C
+register header is `include/gfh_regs.h`.
+
+## Building and testing
+
+Test command: `make lint elab test`
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the whole design, waivers in `rtl/lint.vlt` |
+| `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | unit testbenches, the top-level tests of `dv/tb/tests.list`, the register header check, the C model self-check and the numerical target |
+| `make numerics` | the numerical-accuracy target alone |
+
+The tools are Verilator 5.052, slang, Yosys with read_slang and Python 3 with NumPy. `.ci/run`
+installs the Debian packages it needs and runs the test command.
+
+## Measured results
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| C model DL error against NumPy, 256-QAM at −12 dBFS | below −65 dB | −86.0 dB at every width 8 to 16 | `make numerics` |
+| C model error against the uncompressed source, width 16 | below −65 dB | −86.0 dB | `make numerics` |
+| compression and beamforming bit-exact to the C model | bit-exact | bit-exact in every unit and top-level test that ran | `make test` |
+
+The full-load targets (40-slot downlink sustained load, uplink completion within 30 us and the 2 us
+burst bound at full allocation) are not measured yet, because the full-size two-carrier run is not
+built. The burst bound is checked at the MAC port in every uplink test that runs.
+
+## Known issues
+
+- The full-size 40-slot run with both carriers is not built, so the sustained-load, uplink-completion
+  and burst-bound targets at full load are not measured.
+- Coverage, formal proofs, mutants, synthesis with timing and layout are not run yet.
