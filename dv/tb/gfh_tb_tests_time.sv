@@ -210,7 +210,7 @@ module gfh_tb_tests_time;
     regs.push_back('{A_WIN_UL_OPEN, 32'd125000});
     regs.push_back('{A_WIN_UL_CLOSE, 32'd0});
     regs.push_back('{A_WIN_UL_TXWIN, 32'd55000});
-    regs.push_back('{A_WIN_UL_GUARD, 32'd1000});
+    regs.push_back('{A_WIN_UL_GUARD, 32'd2000});
     regs.push_back('{A_SHAPER_RATE, 32'd20000});
     regs.push_back('{A_SHAPER_BUCKET, 32'd18000});
     regs.push_back('{A_ETH_TYPE, 32'h0000_88B5});

@@ -352,10 +352,13 @@ module gfh_dl_jb
   logic                     rb_backward;
 
   assign rb_dist = $signed({1'b0, rb1_sym_r}) - $signed({1'b0, head_r});
-  assign rb_forward = ((rb_dist >= 0) && (rb_dist <= DIST_W'(JB_RING - 1))) ||
-      ((rb_dist >= -DIST_W'(SYM_PER_PERIOD)) && (rb_dist <= -DIST_W'(SYM_PER_PERIOD - JB_RING + 1)));
-  assign rb_backward = ((rb_dist >= -DIST_W'(JB_RING - 1)) && (rb_dist <= -DIST_W'(1))) ||
-      ((rb_dist >= DIST_W'(SYM_PER_PERIOD - JB_RING + 1)) && (rb_dist <= DIST_W'(SYM_PER_PERIOD - 1)));
+  localparam logic signed [DIST_W-1:0] RING_LAST = DIST_W'(JB_RING - 1);
+  localparam logic signed [DIST_W-1:0] PERIOD = DIST_W'(SYM_PER_PERIOD);
+
+  assign rb_forward = ((rb_dist >= 0) && (rb_dist <= RING_LAST)) ||
+      ((rb_dist >= -PERIOD) && (rb_dist <= RING_LAST - PERIOD));
+  assign rb_backward = ((rb_dist >= -RING_LAST) && (rb_dist <= -1)) ||
+      ((rb_dist >= PERIOD - RING_LAST) && (rb_dist <= PERIOD - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -492,16 +495,19 @@ module gfh_dl_jb
   end
 
   // COUNTERS
+  int unsigned cnt_base;
+
+  assign cnt_base = C_DL_STREAM + CNT_PER_STREAM * int'(q_word_r.stream);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_cnt_inc <= '0;
     end else begin
       o_cnt_inc <= '0;
       if (fire && first_word) begin
-        o_cnt_inc[C_DL_STREAM+CNT_PER_STREAM*int'(q_word_r.stream)+CD_EARLY] <= CNT_INC_W'(rej_early);
-        o_cnt_inc[C_DL_STREAM+CNT_PER_STREAM*int'(q_word_r.stream)+CD_LATE] <= CNT_INC_W'(rej_late);
-        o_cnt_inc[C_DL_STREAM+CNT_PER_STREAM*int'(q_word_r.stream)+CD_DUPLICATE] <=
-            CNT_INC_W'(rej_duplicate);
+        o_cnt_inc[cnt_base+CD_EARLY]     <= CNT_INC_W'(rej_early);
+        o_cnt_inc[cnt_base+CD_LATE]      <= CNT_INC_W'(rej_late);
+        o_cnt_inc[cnt_base+CD_DUPLICATE] <= CNT_INC_W'(rej_duplicate);
       end
     end
   end

@@ -27,9 +27,11 @@ package gfh_jb_pkg;
   // pos + step modulo the ring, step 0..5
   function automatic logic [RING_W-1:0] ring_add(input logic [RING_W-1:0] pos,
                                                  input logic [RING_W-1:0] step);
-    logic [RING_W:0] sum;
+    logic [  RING_W:0] sum;
+    logic [RING_W-1:0] wrapped;
     sum = {1'b0, pos} + {1'b0, step};
-    ring_add = (sum >= (RING_W + 1)'(JB_RING)) ? RING_W'(sum - (RING_W + 1)'(JB_RING)) : RING_W'(sum);
+    wrapped = RING_W'(sum - (RING_W + 1)'(JB_RING));
+    ring_add = (sum >= (RING_W + 1)'(JB_RING)) ? wrapped : RING_W'(sum);
   endfunction
 
 endpackage

@@ -530,16 +530,21 @@ module gfh_sect_lane
   a_map_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lk2_read_r && issue && op.map_read))
   else $error("gfh_sect_lane: lookup and writer share the map read port");
+  logic retag_under_writer;
+  logic overlap_written;
+
+  assign retag_under_writer = (write_op || p1_valid_r) && retag[buf_r];
+  assign overlap_written = row_we && !p2_op_r.fresh && |(row_q_r & mask_flat[NPRB_MAX-1:0]);
+
   a_retag_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_op || p1_valid_r) |-> !retag[buf_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retag_under_writer)
   else $error("gfh_sect_lane: buffer retagged under the writer");
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_we |-> (sect_cnt_old < SECT_CNT_W'(
       MAX_SECT)) && ((int'(prb_cnt_old) + int'(rec_r.num_prb)) <= NPRB_MAX))
   else $error("gfh_sect_lane: layer-symbol count past its limit");
   a_no_overlap_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_we && !p2_op_r.fresh |-> !(|(row_q_r &
-      mask_flat[NPRB_MAX-1:0])))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !overlap_written)
   else $error("gfh_sect_lane: accepted section overlaps its row");
   a_outcome_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -69,10 +69,13 @@ module gfh_sect_queue
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> head_valid_r)
   else $error("gfh_sect_queue: pop of an empty queue");
+  logic [PTR_W-1:0] held;
+
+  assign held = stored + PTR_W'(head_valid_r);
+
   a_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stored + PTR_W'(head_valid_r)) <= PTR_W'(
-      DEPTH))
-  else $error("gfh_sect_queue: %0d records stored in %0d entries", stored, DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held <= PTR_W'(DEPTH))
+  else $error("gfh_sect_queue: %0d records held in %0d entries", held, DEPTH);
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r && !i_pop |=> $stable(
       o_rec

@@ -497,7 +497,10 @@ module tb_jb;
     unlocked_drops[j.stream]++;
     fork
       send_prb(j, 0);
-      issue_read(0, 3, 0, 1'b1);
+      begin
+        issue_read(0, 3, 0, 1'b1);
+        read_idle(1);
+      end
     join
     wr_valid <= 1'b0;
     settle();
