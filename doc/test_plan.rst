@@ -105,6 +105,12 @@ Tests
    * - ``dl_uplane_first``
      - U-plane of 2 symbols before their C-plane.
      - corner case U-plane first
+   * - ``dl_phy_backpressure``
+     - The PHY holds radio TX ``tready`` low on one cycle in ten. Output stays exact and in time.
+     - radio TX flow control
+   * - ``eth_vlan``
+     - With ``vlan_en`` set, tagged DL frames are received and UL frames leave with the tag.
+     - framing
    * - ``dl_random_order``
      - Single-PRB frames of 3 symbols and 4 layers in random order with random gaps.
      - any order within the window
@@ -119,8 +125,8 @@ Tests
      - jitter buffer accounting
    * - ``dl_malformed_gap``
      - Wrong length, reserved bit, symbol count, width, PRB range, unknown stream, UL U-plane type,
-       other Ethertype, disabled layer, MAC error and a sequence gap of 3 are counted where the
-       interface specification says, and good data still plays.
+       other Ethertype, disabled layer, MAC error, a frame over 9,022 bytes and a sequence gap of 3
+       are counted where the interface specification says, and good data still plays.
      - receive checks
    * - ``dl_full_size``
      - 273 PRBs, 4 layers, 9-bit BFP, 2 symbols, frames of 53 and of 273 PRBs.

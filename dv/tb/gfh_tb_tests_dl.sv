@@ -77,6 +77,51 @@ module gfh_tb_tests_dl;
     finish(first + 1);
   endtask
 
+  // RADIO TX BACKPRESSURE FROM THE PHY
+  task automatic dl_phy_backpressure();
+    int first;
+    /*verilator no_inline_task*/
+    watchdog_cycles = 400_000;
+    first = 2010 * 14 + 1;
+    tb_top.u_phy.tx_ready_mode = 1;
+    setup(16, 4, 9, first);
+    wait_open(first + 1);
+    send_sections(first, 2, 4, 16);
+    send_symbol(first, 4, 16, 16);
+    send_symbol(first + 1, 4, 16, 7);
+    finish(first + 1);
+  endtask
+
+  // TAGGED FRAMES BOTH WAYS
+  task automatic eth_vlan();
+    int first;
+    /*verilator no_inline_task*/
+    watchdog_cycles = 500_000;
+    first = 2020 * 14 + 1;
+    tb_top.u_env.power_on();
+    tb_top.u_env.cfg_carrier(0, 8, 2, 9);
+    tb_top.u_env.cfg_eth(0, 1, 32'h6005);
+    for (int l = 0; l < 2; l++) tb_top.u_env.weight_row_random(M_DL, 0, beam_of_layer[l]);
+    tb_top.u_env.weight_row_random(M_UL, 0, 77);
+    tb_top.u_env.commit(M_DL, slot_of_sym(first));
+    tb_top.u_env.commit(M_UL, slot_of_sym(first));
+    tb_top.u_phy.ul_active = 1;
+    tb_top.u_env.lock_before(first, LEAD);
+    wait_open(first);
+    send_sections(first, 1, 2, 8);
+    send_symbol(first, 2, 8, 4);
+    for (int l = 0; l < 2; l++)
+      tb_top.u_env.send_cplane(M_UL, 0, l, slot_of_sym(first), first % 14, 1, 3, 0, 8, 77);
+    finish(first);
+    tb_top.u_env.wait_now(tadd(air_of(first + 1), ns2cyc(ul_txwin_ns) + 2000));
+    if (tb_top.u_mac.tx_frames != 2)
+      tb_fail($sformatf("%0d uplink frames, expected 2", tb_top.u_mac.tx_frames));
+    if (tb_top.u_mac.tx_max_frame != 18 + 16 + 8 * 28)
+      tb_fail($sformatf(
+              "uplink frame of %0d bytes, expected a tagged one of 258", tb_top.u_mac.tx_max_frame
+              ));
+  endtask
+
   // U-PLANE BEFORE ITS C-PLANE
   task automatic dl_uplane_first();
     int first;
@@ -238,6 +283,11 @@ module gfh_tb_tests_dl;
     tb_top.u_env.send_uplane(0, 3, first, 0, 2);
     tb_top.u_env.send_raw(good, 0, 1);
 
+    // Over 9,022 bytes: dropped whole at the ingress store
+    bad = good;
+    while (bad.size() < 9030) bad.push_back(8'h00);
+    tb_top.u_env.send_raw(bad);
+
     // Real data with a gap of three sequence IDs on layer 1
     send_symbol(first, 1, 8, 8);
     tb_top.u_env.send_uplane(0, 1, first, 0, 4);
@@ -245,6 +295,7 @@ module gfh_tb_tests_dl;
     tb_top.u_env.send_uplane(0, 1, first, 4, 4);
     finish(first, 0);
     tb_top.u_env.expect_counter(C_MAC_ERROR, tb_top.u_env.expected_mac_errors, "MAC errors");
+    tb_top.u_env.expect_counter(C_ING_DROP, 1, "frame over 9,022 bytes");
     tb_top.u_env.expect_counter(C_DL_STREAM + 8 + CD_SEQ_GAP_U, 3, "sequence gap");
   endtask
 
@@ -471,6 +522,24 @@ module gfh_tb_tests_dl;
     tb_top.u_env.send_cplane(M_DL, 0, 1, slot_of_sym(first), first % 14, 1, 2, 0, 4, 900);
     send_symbol(first, 2, 4, 4);
     finish(first);
+  endtask
+
+  // DL COMMIT AT THE FIRST SYMBOL PLAYED AFTER LOCK
+  // Lock falls 35 us before the air time of symbol 0, so the play-out head starts on symbol 0 and
+  // its play-out start is the boundary of the commit aimed at its slot.
+  task automatic dl_commit_first_symbol();
+    int slot;
+    logic [31:0] value;
+    /*verilator no_inline_task*/
+    watchdog_cycles = 300_000;
+    slot = 2900;
+    setup(4, 1, 9, slot * 14, 0, 21504);
+    send_sections(slot * 14 + 2, 1, 1, 4);
+    send_symbol(slot * 14 + 2, 1, 4, 4);
+    tb_top.u_env.wait_now(tadd(air_of(slot * 14), 100));
+    tb_top.u_env.reg_read(A_STATUS, value);
+    if (value[9]) tb_fail("DL commit still pending after play-out of symbol 0 of its slot started");
+    finish(slot * 14 + 2);
   endtask
 
   // A TIME STEP OVER A PENDING COMMIT

@@ -42,7 +42,7 @@ module gfh_tb_tests_reset;
                              4);
   endtask
 
-  // A DL U-plane frame of the whole band, 9,630 bytes would pass the limit, so 180 PRBs
+  // A jumbo DL U-plane frame, 180 PRBs at width 16 (8,670 bytes)
   task automatic send_big_uplane(int sym_idx);
     /*verilator no_inline_task*/
     tb_top.u_env.send_uplane(0, 0, sym_idx, 0, 180);

@@ -160,13 +160,12 @@ module gfh_tb_tests_ul;
       longint discards;
       tb_top.u_env.counter(23, discards);
       tb_fail($sformatf(
-              "UL commit still pending after the capture of symbol 0 of its slot started (UL_SYM_DISCARD %0d)",
-              discards
-              ));
+              "UL commit still pending after its slot's symbol 0 (UL_SYM_DISCARD %0d)", discards));
     end
-    wait_ul_open(first + 2);
-    send_sections(0, first + 2, 1, '{0, 8, 17});
-    finish(first + 2);
+
+    // Sections once capture has started, so the table has a slot
+    send_sections(0, first + 3, 1, '{0, 8, 17});
+    finish(first + 3);
   endtask
 
   // SEQUENCE IDS THROUGH 256, FROM 64 SECTIONS PER LAYER-SYMBOL

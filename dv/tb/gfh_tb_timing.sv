@@ -26,7 +26,6 @@ module gfh_tb_timing
   // PPS AND TOD
   longint last_pps_cyc = -1;
   int pps_count;
-  int steps_seen;
   int strobes;
   int last_play_sym = -1;
   int dl_boundary_slot[$];
@@ -110,6 +109,7 @@ module gfh_tb_timing
     play_owed.delete();
     last_play_sym = -1;
     strobe_expect_cyc = -1;
+    expected_steps = 0;
   endfunction
 
   // WAITING

@@ -182,6 +182,8 @@ module tb_top;
   );
 
   // TESTS
+  // Tasks are kept out of line (no_inline_task) to hold the C++ build to about a minute. They reach
+  // state in other modules, which Verilator reports as IMPURE, so each file turns that off.
   gfh_tb_env u_env ();
   gfh_tb_tests_time u_tests_time ();
   gfh_tb_tests_dl u_tests_dl ();
@@ -205,6 +207,7 @@ module tb_top;
     rst_n <= 1'b0;
     u_timing.core_reset_seen();
     u_mac.core_reset_seen();
+    u_env.expected_mac_errors = 0;
     gfh_dpi_reset();
     mirror_reset();
     u_mac.core_release_armed = 1;
@@ -261,6 +264,8 @@ module tb_top;
       // downlink
       "dl_basic": u_tests_dl.dl_basic();
       "dl_uplane_first": u_tests_dl.dl_uplane_first();
+      "dl_phy_backpressure": u_tests_dl.dl_phy_backpressure();
+      "eth_vlan": u_tests_dl.eth_vlan();
       "dl_random_order": u_tests_dl.dl_random_order();
       "dl_widths": u_tests_dl.dl_widths();
       "dl_missing": u_tests_dl.dl_missing();
@@ -273,6 +278,7 @@ module tb_top;
       "dl_beam_partial": u_tests_dl.dl_beam_partial();
       "dl_beam_after_reset": u_tests_dl.dl_beam_after_reset();
       "dl_beam_uncommitted": u_tests_dl.dl_beam_uncommitted();
+      "dl_commit_first_symbol": u_tests_dl.dl_commit_first_symbol();
       "dl_commit_step": u_tests_dl.dl_commit_step();
       "dl_width_change": u_tests_dl.dl_width_change();
       "dl_step_forward": u_tests_dl.dl_step_forward();
