@@ -195,11 +195,18 @@ gap including none. A frame whose ``tuser`` is set at ``tlast``, that does not f
 or that is longer than 9,022 bytes is dropped whole.
 
 MAC TX frames also carry no FCS. Once ``tvalid`` rises for a frame it stays high until ``tlast`` has been
-accepted. From the cycle in which the first beat of a frame is presented until its ``tlast`` is accepted,
-the MAC may hold ``tready`` low for at most 256 MAC cycles in total. While ``tvalid`` is low, between
-frames, ``tready`` may stay low for any time. The window guard must be at least 1,400 ns for the
-within-frame bound to be covered, and its reset value is 2,000 ns. ``tuser`` is 1 only at the ``tlast``
-of a frame cut by a core-domain reset.
+accepted. While ``tvalid`` is low, or while the first beat of a frame waits, ``tready`` may stay low for
+any time. After the first beat of a frame has been accepted, the MAC may hold ``tready`` low for at most
+256 MAC cycles in total until ``tlast``.
+
+If the first beat of a frame waits more than 128 MAC cycles, the block ends that frame right after the
+first beat. The next beat it presents carries ``tlast`` and ``tuser`` = 1, with data zero and ``tkeep``
+all ones, so the MAC discards the frame. Such a frame takes no sequence ID and is counted in
+``TX_DROP_RELEASE`` of its stream, not in ``TX_FRAMES``. The block hands a frame to its MAC side only
+after the MAC has accepted the first beat of the frame in front, so no other frame waits behind that
+first beat. The window guard must be at least 1,700 ns for these bounds to be covered, so the reset
+value of 2,000 ns is enough. ``tuser`` is 1 only at the ``tlast`` of a frame ended in this way or cut
+by a core-domain reset.
 
 MAC addresses are sent with address bits 47:40 as the first byte on the wire.
 
@@ -436,7 +443,8 @@ one stream. It is accepted whole or rejected whole, in this order:
      - Counter
    * - the record queue of its stream is full (128 records)
      - ``CPLANE_DROP`` (DL) or ``UL_CPLANE_DROP`` (UL)
-   * - slot not the consumer's slot or the next, or arrival before air(first symbol) − open
+   * - block unlocked, slot not the consumer's slot or the next, or arrival before air(first symbol)
+       − open
      - ``DL_REJ_SLOT`` or ``UL_REJ_SLOT``
    * - arrival after air(first symbol) − close
      - ``DL_REJ_LATE`` or ``UL_REJ_LATE``

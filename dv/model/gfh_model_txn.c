@@ -271,10 +271,10 @@ int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, in
   slot %= GFH_SLOTS;
   air = gfh_air_time(slot * GFH_SYM_PER_SLOT + (uint32_t)start_sym);
 
-  /* Every window is closed before lock, so the section counts as late */
+  /* Every window is closed before lock, and the section counts as outside its slots */
   if (!m->locked) {
-    count(m, base + 1, 1);
-    return GFH_SECT_REJ_LATE;
+    count(m, base + 0, 1);
+    return GFH_SECT_REJ_SLOT;
   }
 
   /* slot and window */
@@ -365,8 +365,8 @@ int gfh_model_uplane_prb(gfh_model_t *m, int stream, uint32_t sym_idx, int prb, 
 
   /* window */
   if (!m->locked) {
-    count_dl(m, stream, GFH_CD_LATE, 1);
-    return GFH_UP_LATE;
+    count_dl(m, stream, GFH_CD_EARLY, 1);
+    return GFH_UP_EARLY;
   }
   if (!at_or_after(arrival, gfh_time_sub(air, m->dl_open))) {
     count_dl(m, stream, GFH_CD_EARLY, 1);
