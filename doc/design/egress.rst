@@ -13,7 +13,7 @@ on the MAC TX port, where the sequence ID is written in. It has four parts:
   also tracks which released frames have left.
 - ``gfh_async_fifo`` (16 beats) carries 64-bit beats and a 9-bit sideband into the MAC domain.
 - ``gfh_egr_mac_side`` drives the MAC TX port from an output register, stamps the sequence ID and ends
-  a frame cut by a core reset.
+  a frame early, after a core reset or when its first beat has waited too long at the port.
 
 Types and sizes shared by these modules are in ``gfh_egr_pkg``.
 
@@ -42,7 +42,8 @@ Interfaces
    * - ``o_mac_tx_*``
      - AXI4-Stream, registered outputs
    * - ``o_cnt_inc``, ``o_irq_evt``
-     - ``TX_DROP_RELEASE`` per stream, ``TX_FRAMES``, ``TX_RESET_LOSS`` and ``IRQ_TX_DROP``
+     - ``TX_DROP_RELEASE`` per stream (release drops and cut frames), ``TX_FRAMES``, ``TX_RESET_LOSS``
+       and ``IRQ_TX_DROP`` (release drops only)
 
 Building a frame
 ----------------
@@ -93,10 +94,16 @@ The single RAM port goes to builder writes first. Release reads take the other c
 Release
 ~~~~~~~
 
-The head frame is released when it is complete, its window check is ready, and the crossing FIFO is
-open, which means out of reset on both sides and holding at most 12 beats. The FIFO state is
-registered first, with the beat written in that cycle counted, to keep the pointer synchronizers off
-the decision path.
+The head frame is released when it is complete, its window check is ready, the crossing FIFO is
+open, which means out of reset on both sides and holding at most 12 beats, and the MAC has taken the
+first beat of the previous frame. The FIFO state is registered first, with the beat written in that
+cycle counted, to keep the pointer synchronizers off the decision path.
+
+The MAC side reads the second beat of a frame only after the MAC has taken the first, so we know the
+first beat has left once the synchronized read position is two past the frame's start. A frame
+therefore never waits in the FIFO behind a first beat, which the MAC may hold for any time, and at
+most the rest of one started frame is ahead of it. The condition only matters behind a frame of
+13 beats or less, because behind a longer one the FIFO level alone implies it.
 
 A frame is dropped when now + cycles(L + 24) + guard is past its deadline, compared modulo P and
 folded to ±P/2 as ``time_diff`` does. We compute the head frame's latest release time,
@@ -127,14 +134,31 @@ On the stamp beat the stream's 8-bit counter replaces byte 16 of the frame (lane
 tagged (lane 4). The counter of a stream advances when the MAC takes a ``tlast`` without ``tuser``.
 The 8 counters are reset only by ``i_mac_rst_n``.
 
+A counter runs in every cycle in which the beat on the port is the first beat of a frame and
+``tready`` is low. In the 129th such cycle the frame is marked overdue. When the MAC takes that first
+beat, the output register is loaded with the abort beat instead of the second beat (``tlast`` = 1,
+``tuser`` = 1, ``tkeep`` all ones, data zero). The rest of the frame is then popped from the FIFO
+without being presented, up to and including its last beat, at one beat per MAC cycle whatever
+``tready`` does. The read pointer thus moves past the whole frame, and the scheduler sees its beats
+depart as usual. The next frame is loaded once the last beat has been popped.
+
 Departures and counters
 -----------------------
 
 The core side counts beats written into the crossing FIFO and beats reported by its synchronized read
-pointer. Each frame written whole keeps its end position until the read position passes it, and then
-counts once in ``TX_FRAMES``. No pulse crosses the clock boundary, so no count is lost to
-synchronization. The tracker holds at most three frames, since a release starts with at most 12 beats
-in the FIFO and every frame has at least 8.
+pointer. Each frame written whole keeps its end position and stream until the read position passes
+it, and then counts once, in ``TX_FRAMES`` or, if the MAC side cut it, in ``TX_DROP_RELEASE`` of its
+stream. The tracker holds at most three frames, since a release starts with at most 12 beats in the
+FIFO and every frame has at least 8.
+
+Each cut crosses to the core side as one pulse through ``gfh_pulse_sync``, registered once more there,
+and sets a pending flag that the next frame to leave the tracker takes. The pairing is exact because
+of the order of events in the MAC domain. The cut comes when the MAC takes the first beat, and at
+least 7 more beats are popped before the read pointer passes the end of that frame. The pointer passed
+the end of the frame in front at least 129 MAC cycles before the cut. Both margins are far above the
+few cycles by which the two synchronizer paths can differ. The pulse is ignored while no released
+frame is in flight or the MAC side is in reset, which removes the stray pulse a reset of either side
+can produce.
 
 A beat counts as departed when the MAC side takes it from the FIFO into its output register, at most
 one beat before the MAC takes it.
@@ -155,27 +179,38 @@ Core domain alone
   presents nothing more. If a frame is in progress at the port, the MAC side adds one beat once the
   beat on the port has been taken: ``tlast`` = 1, ``tuser`` = 1, ``tkeep`` all ones, data zero. The
   frame takes no sequence ID. A frame whose last beat already sits in the output register completes
-  normally.
+  normally. The need for the abort beat is held until it is loaded, because the FIFO can restart while
+  the MAC still holds the beat on the port, for instance a first beat that waits. A reset during the
+  read-out of a cut frame ends the read-out, since the FIFO has dropped the rest of the frame, and the
+  abort beat of that frame is already loaded.
 
 No grant, buffer grant or FIFO beat is accepted while the logic behind it is in reset.
 
 Two cases are counted as sent although the MAC may not have received them, both only at a MAC-domain
 reset: a frame whose last beat waits in the output register for ``tready``, and a frame whose last
-beat left within about three core cycles before the reset flag reached the core side.
+beat left within about three core cycles before the reset flag reached the core side. A cut frame
+still being read out at a MAC-domain reset counts in ``TX_RESET_LOSS`` rather than
+``TX_DROP_RELEASE``.
 
 MAC stalls and the guard
 ------------------------
 
-The MAC may hold ``tready`` low for at most 256 MAC cycles per frame. We count every cycle in which
-``tvalid`` is high and ``tready`` low from the frame's first beat to its ``tlast``, so a stall in front
-of a first beat that is already on the port counts against that frame. Under load the next frame is
-usually on the port as soon as the previous one ends, because a release starts with up to 12 beats
-still queued, so the MAC has no unbounded stall there. A stall while ``tvalid`` is low is free.
+While ``tvalid`` is low or a first beat waits, the MAC may hold ``tready`` low for any time. After the
+first beat of a frame has been taken it may hold it low for at most 256 MAC cycles until ``tlast``. A
+first beat that waits more than 128 MAC cycles ends its frame as described above, so a frame that
+completes has waited at most 128 cycles at its first beat and 256 after it.
 
-After the release check a frame can still wait for up to 13 beats ahead of it, the rest of the previous
-frame's stall allowance, its own allowance and about 10 core cycles of pipeline and synchronizer
-delay. The 24-byte overhead in the projection gives back about 2 beats. The guard must therefore be
-at least 850 core cycles (1.4 µs) for no frame to leave after its deadline under the full allowance.
+After the release check a frame can still wait for up to 13 beats ahead of it, the in-frame allowance
+of the frame in front (its first beat has been taken before the release), its own 128 + 256 cycles and
+about 11 core cycles of release latency. The 24-byte overhead in the projection gives back about
+2 beats. That is 640 MAC cycles (1,638 ns) of stalls and about 1,680 ns in all. We measured at most
+1,021 core cycles (1,662 ns) from the release decision to the last beat beyond cycles(L + 24), with
+every frame's first beat held 128 cycles and 256 stall cycles on every ``tlast``. The guard must be at
+least 1,700 ns, and the reset value of 2,000 ns is enough.
+
+Without the release condition on the previous first beat, a frame of 12 beats or less could be queued
+whole in the FIFO together with the tail of the frame before it, and the same MAC needed a guard of
+2,643 ns.
 
 Measured figures
 ----------------
@@ -197,18 +232,26 @@ From the unit bench at 614.4 and 390.625 MHz, MAC ready unless stated.
      - 10 to 11 core cycles
    * - MAC port use, back-to-back 53-PRB frames at w = 9 (1,514 bytes)
      - 100 %, also with 75 % buffer grants
-   * - MAC port use, back-to-back 60-byte frames (1 PRB)
-     - 96.6 %
-   * - MAC port use, 2 PRBs or more per frame
+   * - MAC port use, back-to-back 60-byte frames (1 PRB at w = 8 or 9)
+     - 76.1 % (a frame every 10.5 MAC cycles, the line rate of 60-byte frames)
+   * - MAC port use, back-to-back 10-beat frames (1 PRB at w = 16, 2 PRBs at w = 8)
+     - 95.2 %
+   * - MAC port use, 11 beats or more per frame
      - 100 %
-   * - Smallest guard without a late frame, 250-cycle stalls on every frame, random tight deadlines
-     - 850 core cycles passes, 700 fails
+   * - Release decision to last beat beyond cycles(L + 24), first beat held 128 cycles and 256 stall
+       cycles at ``tlast`` on every frame
+     - at most 1,021 core cycles (1,662 ns)
+   * - Smallest guard without a late frame, same MAC, random tight deadlines
+     - 1,022 core cycles passes, 990 fails
+   * - First beat held 127 or 128 MAC cycles, and 129 or more
+     - frame sent, and frame cut after its first beat
    * - Worst setup slack, slow corner (RVT SS), after global placement with the store RAM modelled by
        flops and ideal clocks
-     - +12 ps core, +1.1 ns MAC
+     - +4 ps core, +0.58 ns MAC
 
 The bench checks every frame byte against its own framing code, the sequence IDs per stream, each
 release decision against the window rule computed independently, the counters, and that all granted
 beats are reported as departed or dropped. It runs random traffic with tight deadlines, tag changes
-and backpressure on both ports, and resets of each domain alone in mid-traffic. Timing was not run
+and backpressure on both ports, first beats held past the cut limit, and resets of each domain alone
+in mid-traffic, also while a first beat waits and while a cut frame is read out. Timing was not run
 through the full flow with the RAM macro.

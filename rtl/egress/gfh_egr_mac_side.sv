@@ -1,4 +1,4 @@
-// MAC-domain transmit side with sequence ID stamping and the abort beat for a core reset.
+// MAC-domain transmit side with sequence ID stamping and the abort beats that end a frame early.
 module gfh_egr_mac_side
   import gfh_pkg::*;
   import gfh_egr_pkg::*;
@@ -18,10 +18,13 @@ module gfh_egr_mac_side
     output logic [MAC_KEEP_W-1:0] o_tx_tkeep,
     output logic                  o_tx_tlast,
     output logic                  o_tx_tuser,
-    input  logic                  i_tx_tready
+    input  logic                  i_tx_tready,
+
+    output logic o_cut  // a frame was ended after its first beat
 );
 
   localparam int unsigned HIGH_LANE = 4;
+  localparam int unsigned WAIT_W = $clog2(FIRST_WAIT_MAX + 1);
 
   // SEQUENCE COUNTERS
   logic [ NSTREAM-1:0][SEQ_W-1:0] seq_r;
@@ -37,20 +40,33 @@ module gfh_egr_mac_side
 
   // LOAD
   // A frame cut by a core reset gets one more beat, with tlast and tuser, once the beat on the
-  // port has been taken, so the port never changes a beat that the MAC has not accepted.
+  // port has been taken, so the port never changes a beat that the MAC has not accepted. A frame
+  // whose first beat waited too long is ended the same way, and the rest of its beats are then
+  // read from the FIFO without being presented.
   logic                  in_frame_r;  // a frame has started and its last beat is not loaded
+  logic                  first_r;  // the beat in the output register starts a frame
+  logic                  overdue_r;  // that first beat is cut once the MAC takes it
+  logic                  discard_r;  // reading out the rest of a cut frame
+  logic                  reset_cut_r;  // a core reset has cut the frame in progress
   logic                  load_ok;
   logic                  abort;
+  logic                  cut;
+  logic                  hold_cut;
   logic                  load_beat;
+  logic                  drop_beat;
   logic                  load_abort;
   logic [     MAC_W-1:0] stamped;
   logic [MAC_KEEP_W-1:0] keep;
 
   assign load_ok    = !o_tx_tvalid || i_tx_tready;
-  assign abort      = i_core_rst && in_frame_r;
-  assign o_xf_ready = load_ok && !abort;
-  assign load_beat  = i_xf_valid && o_xf_ready;
-  assign load_abort = load_ok && abort;
+  assign abort      = in_frame_r && (i_core_rst || reset_cut_r);
+  assign hold_cut   = o_tx_tvalid && overdue_r;
+  assign cut        = hold_cut && i_tx_tready;
+  assign o_xf_ready = discard_r || (load_ok && !abort && !hold_cut);
+  assign load_beat  = i_xf_valid && o_xf_ready && !discard_r;
+  assign drop_beat  = i_xf_valid && discard_r;
+  assign load_abort = (load_ok && abort) || cut;
+  assign o_cut      = cut && !abort;
 
   always_comb begin
     stamped = i_xf_beat.data;
@@ -69,6 +85,7 @@ module gfh_egr_mac_side
       o_tx_tlast  <= 1'b0;
       o_tx_tuser  <= 1'b0;
       in_frame_r  <= 1'b0;
+      first_r     <= 1'b0;
     end else begin
       if (load_abort) begin
         o_tx_tvalid <= 1'b1;
@@ -76,16 +93,25 @@ module gfh_egr_mac_side
         o_tx_tlast  <= 1'b1;
         o_tx_tuser  <= 1'b1;
         in_frame_r  <= 1'b0;
+        first_r     <= 1'b0;
       end else if (load_beat) begin
         o_tx_tvalid <= 1'b1;
         o_tx_tkeep  <= keep;
         o_tx_tlast  <= i_xf_beat.last;
         o_tx_tuser  <= 1'b0;
         in_frame_r  <= !i_xf_beat.last;
+        first_r     <= !in_frame_r;
       end else if (i_tx_tready) begin
         o_tx_tvalid <= 1'b0;
       end
     end
+  end
+
+  // The FIFO may restart while the MAC still holds the beat on the port, so the cut is kept
+  // until the abort beat is loaded.
+  always_ff @(posedge i_mac_clk) begin
+    if (!i_mac_rst_n || load_abort) reset_cut_r <= 1'b0;
+    else if (abort) reset_cut_r <= 1'b1;
   end
 
   always_ff @(posedge i_mac_clk) begin
@@ -94,6 +120,31 @@ module gfh_egr_mac_side
       o_tx_tdata   <= stamped;
       out_stream_r <= i_xf_beat.stream;
     end
+  end
+
+  // FIRST BEAT WAIT
+  logic [WAIT_W-1:0] wait_r;  // MAC cycles the first beat has waited, held at the limit
+  logic              wait_over;
+
+  assign wait_over = o_tx_tvalid && !i_tx_tready && first_r && (wait_r == WAIT_W'(FIRST_WAIT_MAX));
+
+  always_ff @(posedge i_mac_clk) begin
+    if (!i_mac_rst_n) begin
+      wait_r    <= '0;
+      overdue_r <= 1'b0;
+    end else begin
+      if (load_ok) wait_r <= '0;
+      else if (first_r && !wait_over) wait_r <= wait_r + 1'b1;
+
+      if (load_ok) overdue_r <= 1'b0;
+      else if (wait_over) overdue_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_mac_clk) begin
+    if (!i_mac_rst_n || i_core_rst) discard_r <= 1'b0;
+    else if (cut && !abort) discard_r <= 1'b1;
+    else if (drop_beat && i_xf_beat.last) discard_r <= 1'b0;
   end
 
   // ASSERTIONS
@@ -119,16 +170,46 @@ module gfh_egr_mac_side
   assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n)
     o_tx_tvalid && o_tx_tuser |-> o_tx_tlast);
 
-  // The MAC keeps to its stall allowance inside a frame, which the window guard covers.
+  // The MAC keeps to its stall allowance once it has taken the first beat of a frame, which the
+  // window guard covers.
+  logic        taken_first_r;  // first beat taken, tlast not yet
   int unsigned stall_cycles;
   always_ff @(posedge i_mac_clk) begin
+    if (!i_mac_rst_n) taken_first_r <= 1'b0;
+    else if (o_tx_tvalid && i_tx_tready) taken_first_r <= !o_tx_tlast;
+  end
+
+  always_ff @(posedge i_mac_clk) begin
     if (!i_mac_rst_n || (o_tx_tvalid && i_tx_tready && o_tx_tlast)) stall_cycles <= 0;
-    else if (o_tx_tvalid && !i_tx_tready) stall_cycles <= stall_cycles + 1;
+    else if (taken_first_r && o_tx_tvalid && !i_tx_tready) stall_cycles <= stall_cycles + 1;
   end
 
   a_mac_stall :
   assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n) stall_cycles <= MAC_STALL_MAX)
   else $error("gfh_egr_mac_side: MAC held tready low past %0d cycles in one frame", MAC_STALL_MAX);
+
+  // Frame boundaries as read from the FIFO, kept apart from the load logic
+  logic xf_in_frame_r;  // a frame has beats read from the FIFO, its last beat not yet
+  logic cut_open_r;  // an ended frame still has beats in the FIFO
+  always_ff @(posedge i_mac_clk) begin
+    if (!i_mac_rst_n || i_core_rst) begin
+      xf_in_frame_r <= 1'b0;
+      cut_open_r    <= 1'b0;
+    end else begin
+      if (i_xf_valid && o_xf_ready) xf_in_frame_r <= !i_xf_beat.last;
+      if (i_xf_valid && o_xf_ready && i_xf_beat.last) cut_open_r <= 1'b0;
+      else if (o_tx_tvalid && o_tx_tuser && xf_in_frame_r) cut_open_r <= 1'b1;
+    end
+  end
+
+  a_cut_quiet :
+  assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n)
+    cut_open_r |-> !o_tx_tvalid || o_tx_tuser)
+  else $error("gfh_egr_mac_side: beat of a frame presented after its abort beat");
+
+  a_cut_in_frame :
+  assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n) cut |-> in_frame_r)
+  else $error("gfh_egr_mac_side: cut of a frame that ends at its first beat");
 
   // Once started a frame has a beat on the port every cycle the MAC takes one, except around a
   // core reset, where the abort beat follows once the reset is seen here.

@@ -51,6 +51,7 @@ package gfh_egr_pkg;
   localparam int unsigned CHECK_LAT = 7;  // head frame to late flag
 
   // MAC SIDE
-  localparam int unsigned MAC_STALL_MAX = 256;  // tready low per frame, MAC cycles
+  localparam int unsigned FIRST_WAIT_MAX = 128;  // first beat waiting, MAC cycles, before a cut
+  localparam int unsigned MAC_STALL_MAX = 256;  // tready low after the first beat, MAC cycles
 
 endpackage

@@ -30,6 +30,7 @@ module gfh_egr_store
     input  logic      [XF_LEVEL_W-1:0] i_xf_level,
     input  logic      [           1:0] i_xf_read_inc,
     input  logic                       i_xf_peer_rst,
+    input  logic                       i_xf_cut,       // MAC side ended a frame, synchronized
 
     // EVENTS
     output logic                   o_late_drop,         // frame dropped by the release check
@@ -37,6 +38,8 @@ module gfh_egr_store
     output logic                   o_beats_drop,        // beats that will never depart
     output logic [FRAME_LEN_W-1:0] o_beats_drop_count,
     output logic                   o_frame_sent,
+    output logic                   o_frame_cut,         // frame ended by the MAC side has left
+    output logic [   STREAM_W-1:0] o_cut_stream,
     output logic [            1:0] o_frames_lost
 );
 
@@ -222,9 +225,13 @@ module gfh_egr_store
   logic [   STREAM_W-1:0] rel_stream_r;
   logic                   rel_vlan_r;
   logic                   rel_abort;
+  logic                   ahead_wait_r;  // first beat of the last released frame not yet taken
 
+  // A frame is released only once the MAC has taken the first beat of the frame in front, so a
+  // frame never queues behind a first beat that may wait without limit or be cut. At most the
+  // rest of one frame is then ahead of it, with no more than its in-frame stall allowance.
   assign rel_go = !rel_busy_r && head_built && (chk_age_r == 3'(CHECK_LAT)) && xf_open_r &&
-      !i_xf_peer_rst;
+      !ahead_wait_r && !i_xf_peer_rst;
   assign late_drop = rel_go && chk_late_r;
   assign rel_start = rel_go && !chk_late_r;
   assign head_len_up = (FRAME_LEN_W + 1)'(head.length) + (FRAME_LEN_W + 1)'(BEAT_BYTES - 1);
@@ -354,12 +361,14 @@ module gfh_egr_store
 
   // DEPARTURE TRACKING
   // Each frame written whole into the FIFO keeps its end position until the synchronized read
-  // pointer passes it, which counts the frame as sent. When the MAC side enters reset, the frames
-  // still waiting here and the one being written are lost, and so are their beats.
+  // pointer passes it, which counts the frame as sent, or as cut when the MAC side ended it. When
+  // the MAC side enters reset, the frames still waiting here and the one being written are lost,
+  // and so are their beats.
   logic [     POS_W-1:0] wpos_r;
   logic [     POS_W-1:0] dpos_r;
   logic [     POS_W-1:0] dpos_nxt;
   logic [     POS_W-1:0] sent_end_r                               [SENT_DEPTH];
+  logic [  STREAM_W-1:0] sent_stream_r                            [SENT_DEPTH];
   logic [SENT_IDX_W-1:0] sent_wr_r;
   logic [SENT_IDX_W-1:0] sent_rd_r;
   logic [  SENT_IDX_W:0] sent_count_r;
@@ -408,7 +417,56 @@ module gfh_egr_store
   end
 
   always_ff @(posedge i_clk) begin
-    if (sent_push) sent_end_r[sent_wr_r] <= wpos_r + 1'b1;
+    if (sent_push) begin
+      sent_end_r[sent_wr_r]    <= wpos_r + 1'b1;
+      sent_stream_r[sent_wr_r] <= rel_stream_r;
+    end
+  end
+
+  // FIRST BEAT TAKEN
+  // The MAC side reads the second beat of a frame only after the MAC has taken the first, so a
+  // read position two past the start of the frame shows that its first beat has left.
+  logic [POS_W-1:0] ahead_pos_r;
+  logic [POS_W-1:0] ahead_gap;
+
+  assign ahead_gap = dpos_nxt - ahead_pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || mac_lost) ahead_wait_r <= 1'b0;
+    else if (rel_start) ahead_wait_r <= 1'b1;
+    else if (!ahead_gap[POS_W-1]) ahead_wait_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rel_start) ahead_pos_r <= wpos_r + POS_W'(2);
+  end
+
+  // CUT FRAMES
+  // The MAC side cuts a frame when the MAC takes its first beat, at least 7 beats before the read
+  // pointer can pass the end of the frame, and more than 128 MAC cycles after the pointer passed
+  // the end of the frame in front. A cut is therefore seen here after the frame in front has left
+  // the tracker and before its own frame leaves, so it belongs to the next frame to leave. Cuts
+  // count only while a released frame is in flight and the MAC side is out of reset, which ignores
+  // the stray pulse that a reset of either side can leave behind. The pulse is registered once so
+  // that the reset flag, which comes through its own synchronizer, is always seen first.
+  logic cut_seen_r;
+  logic cut_pend_r;  // the next frame to leave was cut
+  logic cut_take;
+  logic cut_done;
+
+  assign cut_take = cut_seen_r && !i_xf_peer_rst && ((sent_count_r != '0) || rel_busy_r);
+  assign cut_done = sent_done && cut_pend_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_seen_r <= 1'b0;
+      cut_pend_r <= 1'b0;
+    end else begin
+      cut_seen_r <= i_xf_cut;
+      if (mac_lost) cut_pend_r <= 1'b0;
+      else if (cut_take) cut_pend_r <= 1'b1;
+      else if (cut_done) cut_pend_r <= 1'b0;
+    end
   end
 
   // EVENT OUTPUTS
@@ -417,17 +475,20 @@ module gfh_egr_store
       o_late_drop   <= 1'b0;
       o_beats_drop  <= 1'b0;
       o_frame_sent  <= 1'b0;
+      o_frame_cut   <= 1'b0;
       o_frames_lost <= '0;
     end else begin
       o_late_drop   <= late_drop;
       o_beats_drop  <= late_drop || (mac_lost && (lost_beats != '0));
-      o_frame_sent  <= sent_done && !mac_lost;
+      o_frame_sent  <= sent_done && !cut_done && !mac_lost;
+      o_frame_cut   <= cut_done && !mac_lost;
       o_frames_lost <= mac_lost ? lost_frames : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_late_stream      <= head.stream;
+    o_cut_stream       <= sent_stream_r[sent_rd_r];
     o_beats_drop_count <= FRAME_LEN_W'(late_drop ? head_beats : lost_beats);
   end
 
@@ -468,6 +529,10 @@ module gfh_egr_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sent_push |-> (sent_count_r < (SENT_IDX_W + 1)'(SENT_DEPTH - 1)) || sent_done)
   else $error("gfh_egr_store: more frames in the crossing FIFO than tracked");
+
+  a_cut_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_take |-> !cut_pend_r && !sent_done)
+  else $error("gfh_egr_store: frame cut while another cut or a departure is pending");
 
   a_xf_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

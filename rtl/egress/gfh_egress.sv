@@ -70,11 +70,15 @@ module gfh_egress
   logic      [   XF_WIDTH-1:0] xf_rd_data;
   logic                        xf_rd_ready;
   logic                        xf_rd_peer_rst;
+  logic                        mac_cut;
+  logic                        core_cut;
 
   // STORE EVENTS
   logic                        late_drop;
   logic      [   STREAM_W-1:0] late_stream;
   logic                        frame_sent;
+  logic                        frame_cut;
+  logic      [   STREAM_W-1:0] cut_stream;
   logic      [            1:0] frames_lost;
 
   gfh_egr_builder u_builder (
@@ -129,11 +133,14 @@ module gfh_egress
       .i_xf_level        (xf_wr_level),
       .i_xf_read_inc     (xf_wr_read_inc),
       .i_xf_peer_rst     (xf_wr_peer_rst),
+      .i_xf_cut          (core_cut),
       .o_late_drop       (late_drop),
       .o_late_stream     (late_stream),
       .o_beats_drop      (o_rel_drop),
       .o_beats_drop_count(o_rel_drop_beats),
       .o_frame_sent      (frame_sent),
+      .o_frame_cut       (frame_cut),
+      .o_cut_stream      (cut_stream),
       .o_frames_lost     (frames_lost)
   );
 
@@ -169,7 +176,18 @@ module gfh_egress
       .o_tx_tkeep (o_mac_tx_tkeep),
       .o_tx_tlast (o_mac_tx_tlast),
       .o_tx_tuser (o_mac_tx_tuser),
-      .i_tx_tready(i_mac_tx_tready)
+      .i_tx_tready(i_mac_tx_tready),
+      .o_cut      (mac_cut)
+  );
+
+  // Cuts are more than 128 MAC cycles apart, far more than the pulse synchronizer needs.
+  gfh_pulse_sync u_cut_sync (
+      .i_src_clk  (i_mac_clk),
+      .i_src_rst_n(i_mac_rst_n),
+      .i_src_pulse(mac_cut),
+      .i_dst_clk  (i_clk),
+      .i_dst_rst_n(i_rst_n),
+      .o_dst_pulse(core_cut)
   );
 
   // Egress uses the time and the Ethernet and guard settings only.
@@ -202,7 +220,8 @@ module gfh_egress
     o_cnt_inc[C_TX_RESET_LOSS] = CNT_INC_W'(frames_lost);
     for (int s = 0; s < NSTREAM; s++) begin
       o_cnt_inc[C_UL_STREAM+UL_STREAM_CNT*s+CU_TX_DROP_RELEASE] =
-          CNT_INC_W'(late_drop && (late_stream == STREAM_W'(s)));
+          CNT_INC_W'(late_drop && (late_stream == STREAM_W'(s))) +
+          CNT_INC_W'(frame_cut && (cut_stream == STREAM_W'(s)));
     end
     o_irq_evt              = '0;
     o_irq_evt[IRQ_TX_DROP] = late_drop;
