@@ -288,9 +288,11 @@ module gfh_tb_mac
             tx_frame_done(tx_bytes);
           end
           tx_bytes = {};
+          // The stall starts in the cycle right after tlast, whichever process runs first.
           if (tx_mode == 2 && $urandom_range(99, 0) < tx_between_stall_pct) begin
             tx_stall_left = tx_between_stall_cycles;
             tx_long_stalls++;
+            o_tx_tready <= 1'b0;
           end
         end
       end

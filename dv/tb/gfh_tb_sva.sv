@@ -154,6 +154,64 @@ module gfh_tb_sva
   ))
   else tb_fail("MAC TX tvalid unknown after reset");
 
+  // UPLINK INVARIANTS
+  // The first 32 bytes of each frame are kept as they pass, so the header can be read at its tlast.
+  localparam int unsigned HDR_KEEP = 32;
+  logic   [7:0] tx_hdr      [HDR_KEEP];
+  int           tx_byte;
+  logic         tx_done;
+  logic         tx_vlan;
+  int           tx_off;
+  int           tx_stream;
+  int           tx_seq;
+  int           tx_sym;
+  longint       tx_deadline;
+  int           seq_next    [ NSTREAM];
+  bit           seq_seen    [ NSTREAM];
+
+  assign tx_done = i_mac_tx_tvalid && i_mac_tx_tready && i_mac_tx_tlast && !i_mac_tx_tuser;
+
+  always_comb begin
+    tx_vlan = {tx_hdr[12], tx_hdr[13]} == TPID_8021Q;
+    tx_off = tx_vlan ? ETH_HDR_BYTES + VLAN_TAG_BYTES : ETH_HDR_BYTES;
+    tx_stream = int'(tx_hdr[tx_off+1][2:0]);
+    tx_seq = int'(tx_hdr[tx_off+2]);
+    tx_sym      = (int'(tx_hdr[tx_off+3]) * 20 + int'(tx_hdr[tx_off+4][7:4]) * 2 +
+                   int'(tx_hdr[tx_off+4][3:0])) * 14 + int'(tx_hdr[tx_off+5][7:4]);
+    tx_deadline = longint'(tadd(air_of(sym_wrap(tx_sym + 1)), ns2cyc(ul_txwin_ns)));
+  end
+
+  always @(posedge i_mac_clk) begin
+    if (!i_mac_rst_n) begin
+      tx_byte <= 0;
+      for (int s = 0; s < NSTREAM; s++) seq_seen[s] <= 1'b0;
+    end else if (i_mac_tx_tvalid && i_mac_tx_tready) begin
+      for (int k = 0; k < MAC_KEEP_W; k++)
+      if (tx_byte + k < HDR_KEEP) tx_hdr[tx_byte+k] <= i_mac_tx_tdata[8*k+:8];
+      tx_byte <= i_mac_tx_tlast ? 0 : tx_byte + MAC_KEEP_W;
+      if (tx_done) begin
+        seq_seen[tx_stream] <= 1'b1;
+        seq_next[tx_stream] <= (tx_seq + 1) % 256;
+      end
+    end
+  end
+
+  // Sequence IDs of completed frames are consecutive per stream, modulo 256, between MAC resets.
+  // The header is whole by the last beat, because every frame is longer than 32 bytes.
+  a_seq_consecutive :
+  assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n)
+    tx_done && seq_seen[tx_stream] |-> tx_seq == seq_next[tx_stream])
+  else
+    tb_fail($sformatf(
+            "stream %0d sequence ID %0d, expected %0d", tx_stream, tx_seq, seq_next[tx_stream]));
+
+  // No frame completes at the MAC port after its window closes.
+  a_window_closed :
+  assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n) tx_done && tb_locked |-> tdiff(
+      longint'(now_tb()), tx_deadline
+  ) <= 0)
+  else tb_fail($sformatf("frame of symbol %0d left after its deadline %0d", tx_sym, tx_deadline));
+
   // The testbench's own MAC keeps the stall bound inside a frame
   a_mac_model_bound :
   assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n) mac_frame_low <= 256)

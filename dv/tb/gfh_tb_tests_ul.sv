@@ -62,10 +62,11 @@ module gfh_tb_tests_ul;
       drops += value;
       if (unsent != drops)
         tb_fail($sformatf(
-                "stream %0d: %0d packets of the model never left, %0d counted as drops",
+                "stream %0d: %0d packets of the model never left, %0d counted as drops (%0d error frames at the MAC)",
                 s,
                 unsent,
-                drops
+                drops,
+                tb_top.u_mac.tx_error_frames
                 ));
       if (!drops_allowed && drops != 0)
         tb_fail($sformatf("stream %0d dropped %0d packets", s, drops));

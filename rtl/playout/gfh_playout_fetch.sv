@@ -357,6 +357,21 @@ module gfh_playout_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> reserved_r != '0)
   else $error("gfh_playout_fetch: beat left the port without a credit");
 
+  // Every allocated PRB of an enabled layer is played from the ring or counted missing, not both.
+  logic [NLAYER-1:0] alloc_on;
+  logic [NLAYER-1:0] missing_layers;
+  always_comb begin
+    for (int l = 0; l < NLAYER; l++) alloc_on[l] = layer_on[l] && entry_r[l].alloc;
+    missing_layers = missing_r[NLAYER-1:0] | missing_r[NSTREAM-1:NLAYER];
+  end
+
+  a_prb_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_r[LOAD_PHASE] |=> ((play_r | missing_layers) == $past(
+      alloc_on
+  )) && ((play_r & missing_layers) == '0))
+  else $error("gfh_playout_fetch: allocated PRB neither played nor counted missing");
+
   a_beat_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     phase_r[LOAD_PHASE] |-> !beat_active_r || (beat_r == BEAT_CNT_W'(LAST_BEAT)))
