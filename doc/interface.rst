@@ -30,15 +30,22 @@ Clocks and resets
      - ``i_mac_rst_n``
      - MAC RX and MAC TX
 
-Both resets are synchronous and active low, and either can be asserted alone.
+Both resets are synchronous and active low, and either can be asserted alone. At power-up both must be
+asserted together for at least 16 cycles of each clock.
 
 - A reset of the MAC domain alone loses the beats held in the two clock-crossing FIFOs. An ingress frame
   cut by it is rolled back and counted in ``RX_RESET_LOSS``. Egress frames that were not yet released
   stay in the egress store and are sent after the reset. A frame that was partly released is lost and
   counted in ``TX_RESET_LOSS``. Egress sequence counters restart at 0 after a MAC-domain reset only.
+- MAC RX takes a frame that starts in the first MAC cycle after a MAC-domain reset of at least 8 MAC
+  cycles, provided the previous MAC-domain reset ended at least 16 MAC cycles before this one began.
+  After a shorter reset, or one that follows the previous too closely, a frame that starts in the first
+  12 MAC cycles after the reset may be dropped whole.
 - A reset of the core domain alone clears all configuration, time, tables and buffers. The MAC side
-  drops every frame that starts while the core side is in reset. A MAC TX frame in progress is ended at
-  once with ``tlast`` and ``tuser`` = 1, so the MAC discards it, and its sequence ID is not used.
+  drops every frame that starts while the core side is in reset, and may drop one that starts in the
+  first 12 MAC cycles after the core reset ends, while the core side completes its reset handshake.
+  A MAC TX frame in progress is ended at once with ``tlast`` and ``tuser`` = 1, so the MAC discards
+  it, and its sequence ID is not used.
 - No port accepts a transfer while the logic behind it is in reset. MAC RX beats are dropped, radio RX
   ``tready`` is low, APB ``PREADY`` is low, and radio TX and MAC TX present nothing.
 - After a core reset the block is unlocked. Every window is closed, so messages are dropped and
@@ -202,11 +209,11 @@ any time. After the first beat of a frame has been accepted, the MAC may hold ``
 If the first beat of a frame waits more than 128 MAC cycles, the block ends that frame right after the
 first beat. The next beat it presents carries ``tlast`` and ``tuser`` = 1, with data zero and ``tkeep``
 all ones, so the MAC discards the frame. Such a frame takes no sequence ID and is counted in
-``TX_DROP_RELEASE`` of its stream, not in ``TX_FRAMES``. The block hands a frame to its MAC side only
-after the MAC has accepted the first beat of the frame in front, so no other frame waits behind that
-first beat. The window guard must be at least 1,700 ns for these bounds to be covered, so the reset
-value of 2,000 ns is enough. ``tuser`` is 1 only at the ``tlast`` of a frame ended in this way or cut
-by a core-domain reset.
+``TX_DROP_RELEASE`` of its stream, not in ``TX_FRAMES``, without setting ``IRQ_TX_DROP``. The block
+releases a frame toward the port only after the MAC has accepted the first beat of the frame in front,
+so no other frame waits behind a first beat. The window guard must be at least 1,700 ns for these
+bounds to be covered, so the reset value of 2,000 ns is enough. ``tuser`` is 1 only at the ``tlast`` of
+a frame ended in this way or cut by a core-domain reset.
 
 MAC addresses are sent with address bits 47:40 as the first byte on the wire.
 

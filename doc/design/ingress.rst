@@ -173,27 +173,53 @@ Resets
 MAC domain alone
   The crossing FIFO loses its beats. The store sees the MAC reset flag of the FIFO, rolls back the
   frame it was writing and counts it in ``RX_RESET_LOSS``. Frames entirely inside the FIFO are lost
-  without a count. After the reset the first beat is taken as the start of a frame. The MAC side takes
-  beats again about 9 MAC cycles after its reset ends, and a frame that starts earlier is dropped
-  whole.
+  without a count. After the reset the first beat is taken as the start of a frame. After a reset of
+  at least 8 MAC cycles the FIFO is open in the first MAC cycle, so a frame whose first beat arrives
+  then is kept (the beat reaches the FIFO a cycle later, from the input register). After a shorter
+  reset the FIFO opens a few cycles after the reset ends (see the figures below), and a frame that
+  starts earlier is dropped whole.
 
 Core domain alone
   The store, queues, sequence state and decompressor are cleared. The MAC side sees the core's reset
   flag through the FIFO, drops the frame in progress from that beat to its ``tlast`` and drops every
-  frame that starts before the FIFO has reopened, about 9 core cycles after the core reset ends. The
-  head of a cut frame was in the FIFO or the store, both of which the reset empties, so no error beat
-  is needed to close it.
+  frame that starts before the FIFO has reopened, a few MAC cycles after the core reset ends. The
+  head of a cut frame was in the FIFO or the store, both of which the reset empties, so no error
+  beat is needed to close it.
 
-The crossing FIFO restarts both pointers together. A side coming out of reset raises a request flag
-and holds its pointer at zero. The flag drops once the peer has echoed it and the peer pointer is seen
-at zero, and the side then waits for the echo to fall before it moves. Pointers pass one register
-more than the flags, so a pointer jump caused by a peer reset is never used before the flag that
-announces it.
+Crossing FIFO handshake
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The crossing FIFO restarts both pointers together with a four-phase handshake for each side:
+
+- A side raises its request flag with its reset and holds its pointer at zero.
+- The peer, while it sees the flag, holds its own pointer at zero, refuses transfers and echoes the
+  flag.
+- The flag drops at the end of the reset if the echo has arrived by then, otherwise when it arrives.
+  The side moves at once, because the peer stays at zero until it sees the flag fall.
+- The side keeps watching the echo until it falls, which ends the handshake.
+
+The flag, the echo and their synchronizers have no reset, so the handshake runs while the reset is
+asserted and an echo always follows the flag it answers. For this reason both domains must be reset
+together at power-up.
+
+A flag is raised again only after the echo of the previous one has fallen, since otherwise an old
+echo could answer a new flag that the peer has not seen. A reset that arrives while the old echo is
+still up, shortly after the previous reset, freezes the pointer instead of zeroing it and raises the
+flag when the echo falls. A peer that has already seen the old flag fall may still
+read or write against the frozen pointer, and it discards those entries when the new flag reaches it.
+
+The echo rises one cycle after the echoing side's pointer is zero and is seen through as many
+registers as that pointer, so the pointer seen with the echo is already zero. The pointers of the two
+sides pass one register more than the flags, so a pointer jump caused by a peer reset is never used
+before the flag that announces it.
 
 Latencies and figures
 ---------------------
 
-Measured in simulation with the 390.625 MHz MAC clock and the 614.4 MHz core clock.
+Measured in simulation with the 390.625 MHz MAC clock and the 614.4 MHz core clock. The reset figures
+come from a bench of the crossing FIFO alone, with random resets of 1 to 20 cycles on both sides in
+mid-traffic and synchronizers that may take a bit changing within 400 ps of the clock edge one cycle
+late.
 
 .. list-table::
    :header-rows: 1
@@ -214,6 +240,15 @@ Measured in simulation with the 390.625 MHz MAC clock and the 614.4 MHz core clo
      - 2,066 cycles
    * - parser drain rate
      - 8 bytes per cycle streamed, 16 bytes per cycle skipped
+   * - shortest MAC-domain reset after which the FIFO takes a beat in the first MAC cycle
+     - 6 MAC cycles
+   * - FIFO closed after the end of a shorter MAC-domain reset
+     - at most 9 MAC cycles
+   * - FIFO closed on the MAC side after the end of a core reset
+     - at most 8 MAC cycles
+   * - last start of a MAC-domain reset after the end of the previous one that still meets the old
+       echo
+     - 15 MAC cycles
 
 BFP decompressor
 ----------------

@@ -24,11 +24,20 @@ module gfh_async_fifo #(
     output logic             o_rd_peer_rst
 );
 
-  // A side that comes out of reset raises its request flag and keeps its pointer at zero.
-  // The flag drops once the peer echoes it and the peer pointer is seen at zero, and the
-  // side then waits for the echo to fall before it moves, so both pointers restart together.
+  // Each side announces its reset with a request flag and keeps its pointer at zero while the
+  // flag is up. The peer holds its own pointer at zero while it sees the flag, and echoes it. The
+  // flag drops at the end of the reset, or when the echo arrives if later, and the side moves at
+  // once, since the peer stays at zero until it sees the flag fall.
+  //
+  // A flag rises only after the echo of the previous one has fallen, so an echo always answers the
+  // current flag. A reset that meets the old echo freezes the pointer and raises the flag when the
+  // echo falls. The flags, echoes and their synchronizers are not reset, so that the handshake runs
+  // during a reset, and both domains must be reset together at power-up.
+  //
   // Peer pointers pass one register more than the flags, so a pointer jump caused by a peer
-  // reset is never used before the flag that announces it.
+  // reset is never used before the flag that announces it. An echo rises one cycle after the
+  // pointer behind it is zero and is seen through as many registers as the pointer, so the
+  // pointer seen with the echo is already zero.
 
   function automatic logic [PTR_W-1:0] bin_to_gray(input logic [PTR_W-1:0] bin);
     bin_to_gray = bin ^ (bin >> 1);
@@ -42,36 +51,50 @@ module gfh_async_fifo #(
   endfunction
 
   // STORAGE
-  logic [WIDTH-1:0] mem_r                                                    [DEPTH];
+  logic [WIDTH-1:0] mem_r[DEPTH];
 
   // WRITE DOMAIN STATE
   logic [PTR_W-1:0] wr_bin_r;
   logic [PTR_W-1:0] wr_gray_r;
-  logic             wr_req_r;  // own reset announced to the read side
-  logic             wr_wait_r;  // waiting for the read side to drop its echo
-  logic             wr_ack_r;  // echo of the read side request
-  logic             wr_peer_req;  // read side request, synchronized
-  logic             wr_peer_ack;  // read side echo, synchronized
+  logic wr_req_r;  // request flag to the read side
+  logic wr_wait_r;  // flag dropped, echo still up
+  logic wr_pend_r;  // reset met while waiting, raise the flag after the echo falls
+  logic wr_ack_r;  // echo of the read side flag
+  logic wr_peer_req;  // read side flag, synchronized
+  logic wr_peer_ack_sync;
+  logic wr_peer_ack_r;  // read side echo, lined up with the read pointer
   logic [PTR_W-1:0] wr_rd_gray_sync;
   logic [PTR_W-1:0] wr_rd_bin_r;  // read pointer, decoded in the extra stage
-  logic [      1:0] wr_rd_bin_prev_r;
-  logic             wr_hold;
-  logic             wr_push;
+  logic [1:0] wr_rd_bin_prev_r;
+  logic wr_echo;
+  logic wr_req_nxt;
+  logic wr_wait_nxt;
+  logic wr_pend_nxt;
+  logic wr_open;
+  logic wr_zero;
+  logic wr_push;
   logic [PTR_W-1:0] wr_level;
   logic [PTR_W-1:0] wr_bin_nxt;
 
   // READ DOMAIN STATE
   logic [PTR_W-1:0] rd_bin_r;
   logic [PTR_W-1:0] rd_gray_r;
-  logic             rd_req_r;
-  logic             rd_wait_r;
-  logic             rd_ack_r;
-  logic             rd_peer_req;
-  logic             rd_peer_ack;
+  logic rd_req_r;
+  logic rd_wait_r;
+  logic rd_pend_r;
+  logic rd_ack_r;
+  logic rd_peer_req;
+  logic rd_peer_ack_sync;
+  logic rd_peer_ack_r;
   logic [PTR_W-1:0] rd_wr_gray_sync;
   logic [PTR_W-1:0] rd_wr_gray_r;
-  logic             rd_hold;
-  logic             rd_pop;
+  logic rd_echo;
+  logic rd_req_nxt;
+  logic rd_wait_nxt;
+  logic rd_pend_nxt;
+  logic rd_open;
+  logic rd_zero;
+  logic rd_pop;
   logic [PTR_W-1:0] rd_bin_nxt;
 
   // WRITE SIDE CROSSINGS
@@ -79,7 +102,7 @@ module gfh_async_fifo #(
       .RESET_VALUE(1'b0)
   ) u_wr_peer_req_sync (
       .i_clk  (i_wr_clk),
-      .i_rst_n(i_wr_rst_n),
+      .i_rst_n(1'b1),
       .i_d    (rd_req_r),
       .o_q    (wr_peer_req)
   );
@@ -88,9 +111,9 @@ module gfh_async_fifo #(
       .RESET_VALUE(1'b0)
   ) u_wr_peer_ack_sync (
       .i_clk  (i_wr_clk),
-      .i_rst_n(i_wr_rst_n),
+      .i_rst_n(1'b1),
       .i_d    (rd_ack_r),
-      .o_q    (wr_peer_ack)
+      .o_q    (wr_peer_ack_sync)
   );
 
   gfh_sync2_bus #(
@@ -103,32 +126,46 @@ module gfh_async_fifo #(
   );
 
   // WRITE HANDSHAKE
-  assign wr_hold = !i_wr_rst_n || wr_req_r || wr_wait_r || wr_peer_req;
+  assign wr_echo = wr_peer_ack_r && (wr_rd_bin_r == '0);
 
-  always_ff @(posedge i_wr_clk) begin
-    if (!i_wr_rst_n) begin
-      wr_req_r  <= 1'b1;
-      wr_wait_r <= 1'b0;
-      wr_ack_r  <= 1'b0;
-    end else begin
-      wr_ack_r <= wr_peer_req;
-      if (wr_req_r && wr_peer_ack && (wr_rd_bin_r == '0)) begin
-        wr_req_r  <= 1'b0;
-        wr_wait_r <= 1'b1;
-      end else if (wr_wait_r && !wr_peer_ack) begin
-        wr_wait_r <= 1'b0;
+  always_comb begin
+    wr_req_nxt  = 1'b0;
+    wr_wait_nxt = 1'b0;
+    wr_pend_nxt = 1'b0;
+    if (wr_req_r) begin
+      wr_req_nxt  = !i_wr_rst_n || !wr_echo;
+      wr_wait_nxt = i_wr_rst_n && wr_echo;
+    end else if (wr_wait_r) begin
+      if (wr_peer_ack_r) begin
+        wr_wait_nxt = 1'b1;
+        wr_pend_nxt = wr_pend_r || !i_wr_rst_n;
+      end else begin
+        wr_req_nxt = wr_pend_r || !i_wr_rst_n;
       end
+    end else begin
+      wr_req_nxt = !i_wr_rst_n;
     end
   end
 
+  // A reset acts through the next-state logic, and zeroes the pointer through the flag.
+  always_ff @(posedge i_wr_clk) begin
+    wr_req_r      <= wr_req_nxt;
+    wr_wait_r     <= wr_wait_nxt;
+    wr_pend_r     <= wr_pend_nxt;
+    wr_ack_r      <= wr_peer_req && (wr_gray_r == '0);
+    wr_peer_ack_r <= wr_peer_ack_sync;
+  end
+
   // WRITE POINTER
+  assign wr_open = i_wr_rst_n && !wr_peer_req && !wr_pend_r && (!wr_req_r || wr_echo);
+  assign wr_zero = wr_req_nxt || wr_peer_req;
   assign wr_level = wr_bin_r - wr_rd_bin_r;
-  assign o_wr_ready = !wr_hold && (wr_level != PTR_W'(DEPTH));
+  assign o_wr_ready = wr_open && (wr_level != PTR_W'(DEPTH));
   assign wr_push = i_wr_valid && o_wr_ready;
   assign wr_bin_nxt = wr_bin_r + PTR_W'(wr_push);
 
   always_ff @(posedge i_wr_clk) begin
-    if (wr_hold) begin
+    if (wr_zero) begin
       wr_bin_r  <= '0;
       wr_gray_r <= '0;
     end else begin
@@ -154,8 +191,8 @@ module gfh_async_fifo #(
   // WRITE STATUS
   logic [1:0] wr_read_delta;  // at most three entries between two samples
   assign wr_read_delta = wr_rd_bin_r[1:0] - wr_rd_bin_prev_r[1:0];
-  assign o_wr_level = wr_hold ? '0 : wr_level;
-  assign o_wr_read_inc = wr_hold ? 2'd0 : wr_read_delta;
+  assign o_wr_level = wr_open ? wr_level : '0;
+  assign o_wr_read_inc = wr_open ? wr_read_delta : 2'd0;
   assign o_wr_peer_rst = wr_peer_req;
 
   // READ SIDE CROSSINGS
@@ -163,7 +200,7 @@ module gfh_async_fifo #(
       .RESET_VALUE(1'b0)
   ) u_rd_peer_req_sync (
       .i_clk  (i_rd_clk),
-      .i_rst_n(i_rd_rst_n),
+      .i_rst_n(1'b1),
       .i_d    (wr_req_r),
       .o_q    (rd_peer_req)
   );
@@ -172,9 +209,9 @@ module gfh_async_fifo #(
       .RESET_VALUE(1'b0)
   ) u_rd_peer_ack_sync (
       .i_clk  (i_rd_clk),
-      .i_rst_n(i_rd_rst_n),
+      .i_rst_n(1'b1),
       .i_d    (wr_ack_r),
-      .o_q    (rd_peer_ack)
+      .o_q    (rd_peer_ack_sync)
   );
 
   gfh_sync2_bus #(
@@ -187,33 +224,46 @@ module gfh_async_fifo #(
   );
 
   // READ HANDSHAKE
-  assign rd_hold = !i_rd_rst_n || rd_req_r || rd_wait_r || rd_peer_req;
+  assign rd_echo = rd_peer_ack_r && (rd_wr_gray_r == '0);
 
-  always_ff @(posedge i_rd_clk) begin
-    if (!i_rd_rst_n) begin
-      rd_req_r  <= 1'b1;
-      rd_wait_r <= 1'b0;
-      rd_ack_r  <= 1'b0;
-    end else begin
-      rd_ack_r <= rd_peer_req;
-      if (rd_req_r && rd_peer_ack && (rd_wr_gray_r == '0)) begin
-        rd_req_r  <= 1'b0;
-        rd_wait_r <= 1'b1;
-      end else if (rd_wait_r && !rd_peer_ack) begin
-        rd_wait_r <= 1'b0;
+  always_comb begin
+    rd_req_nxt  = 1'b0;
+    rd_wait_nxt = 1'b0;
+    rd_pend_nxt = 1'b0;
+    if (rd_req_r) begin
+      rd_req_nxt  = !i_rd_rst_n || !rd_echo;
+      rd_wait_nxt = i_rd_rst_n && rd_echo;
+    end else if (rd_wait_r) begin
+      if (rd_peer_ack_r) begin
+        rd_wait_nxt = 1'b1;
+        rd_pend_nxt = rd_pend_r || !i_rd_rst_n;
+      end else begin
+        rd_req_nxt = rd_pend_r || !i_rd_rst_n;
       end
+    end else begin
+      rd_req_nxt = !i_rd_rst_n;
     end
   end
 
+  always_ff @(posedge i_rd_clk) begin
+    rd_req_r      <= rd_req_nxt;
+    rd_wait_r     <= rd_wait_nxt;
+    rd_pend_r     <= rd_pend_nxt;
+    rd_ack_r      <= rd_peer_req && (rd_gray_r == '0);
+    rd_peer_ack_r <= rd_peer_ack_sync;
+  end
+
   // READ POINTER
-  assign o_rd_valid = !rd_hold && (rd_gray_r != rd_wr_gray_r);
+  assign rd_open = i_rd_rst_n && !rd_peer_req && !rd_pend_r && (!rd_req_r || rd_echo);
+  assign rd_zero = rd_req_nxt || rd_peer_req;
+  assign o_rd_valid = rd_open && (rd_gray_r != rd_wr_gray_r);
   assign rd_pop = o_rd_valid && i_rd_ready;
   assign rd_bin_nxt = rd_bin_r + PTR_W'(rd_pop);
   assign o_rd_data = mem_r[rd_bin_r[ADDR_W-1:0]];
   assign o_rd_peer_rst = rd_peer_req;
 
   always_ff @(posedge i_rd_clk) begin
-    if (rd_hold) begin
+    if (rd_zero) begin
       rd_bin_r  <= '0;
       rd_gray_r <= '0;
     end else begin
@@ -235,26 +285,55 @@ module gfh_async_fifo #(
   end
 
   a_wr_level :
-  assert property (@(posedge i_wr_clk) disable iff (wr_hold) wr_level <= PTR_W'(DEPTH))
+  assert property (@(posedge i_wr_clk) disable iff (!wr_open) wr_level <= PTR_W'(DEPTH))
   else $error("gfh_async_fifo: write level past depth");
 
   a_rd_level :
-  assert property (@(posedge i_rd_clk) disable iff (rd_hold) (gray_to_bin(
+  assert property (@(posedge i_rd_clk) disable iff (!rd_open) (gray_to_bin(
       rd_wr_gray_r
   ) - rd_bin_r) <= PTR_W'(DEPTH))
   else $error("gfh_async_fifo: read pointer passed the write pointer");
 
   a_rd_hold_valid :
-  assert property (@(posedge i_rd_clk) rd_hold |-> !o_rd_valid);
+  assert property (@(posedge i_rd_clk) !rd_open |-> !o_rd_valid);
 
   a_wr_hold_ready :
-  assert property (@(posedge i_wr_clk) wr_hold |-> !o_wr_ready);
+  assert property (@(posedge i_wr_clk) !wr_open |-> !o_wr_ready);
 
   a_rd_stable :
-  assert property (@(posedge i_rd_clk) disable iff (rd_hold)
+  assert property (@(posedge i_rd_clk) disable iff (!rd_open)
     o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
       o_rd_data
   ));
+
+  // Out of the handshake the echo is down, so a new flag is never answered by an old echo, and
+  // the pointer stays at zero while the flag is up.
+  a_wr_idle_echo :
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n)
+    !wr_req_r && !wr_wait_r |-> !wr_peer_ack_r)
+  else $error("gfh_async_fifo: write side idle with its echo up");
+
+  a_rd_idle_echo :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+    !rd_req_r && !rd_wait_r |-> !rd_peer_ack_r)
+  else $error("gfh_async_fifo: read side idle with its echo up");
+
+  a_wr_req_zero :
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_req_r |-> wr_bin_r == '0);
+
+  a_rd_req_zero :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_req_r |-> rd_bin_r == '0);
+
+  // A side whose echo arrived during its reset takes a transfer in the first cycle after it.
+  a_wr_open_after_reset :
+  assert property (@(posedge i_wr_clk)
+    !i_wr_rst_n && wr_req_r && wr_echo ##1 i_wr_rst_n && !wr_peer_req |-> wr_open)
+  else $error("gfh_async_fifo: write side closed after a reset that saw its echo");
+
+  a_rd_open_after_reset :
+  assert property (@(posedge i_rd_clk)
+    !i_rd_rst_n && rd_req_r && rd_echo ##1 i_rd_rst_n && !rd_peer_req |-> rd_open)
+  else $error("gfh_async_fifo: read side closed after a reset that saw its echo");
 `endif
 
 endmodule

@@ -38,8 +38,8 @@ module gfh_ing_mac_side
 
   // FRAME TRACKING
   // A frame is passed only if its first beat finds the FIFO open. The FIFO refuses beats only
-  // while one side is in reset, and then it loses what it holds, so the rest of a frame that
-  // meets a refusal is dropped up to its tlast.
+  // while one side is in reset or its reset handshake, and then it loses what it holds, so the
+  // rest of a frame that meets a refusal is dropped up to its tlast.
   logic in_frame_r;
   logic drop_r;
   logic drop_beat;
