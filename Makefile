@@ -30,11 +30,13 @@ elab:
 
 # SIMULATION BUILDS
 $(BUILD)/top/Vtb_top: $(shell cat $(RTL_F) >/dev/null; find rtl dv/tb dv/model -name '*.sv' -o -name '*.c' -o -name '*.h' -o -name '*.f')
+	mkdir -p $(BUILD)/top
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -o Vtb_top -F $(RTL_F) $(MODEL_SV) \
 		$(wildcard dv/tb/*_pkg.sv) $(filter-out $(wildcard dv/tb/*_pkg.sv),$(wildcard dv/tb/*.sv)) \
 		$(MODEL_C) --top-module tb_top
 
 $(BUILD)/unit/%/Vtb: $(shell find rtl dv/unit dv/model -name '*.sv' -o -name '*.c' -o -name '*.h' -o -name '*.f')
+	mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/unit/$* -o Vtb -F $(RTL_F) $(MODEL_SV) \
 		$(wildcard dv/unit/$*/*.sv) $(MODEL_C) --top-module tb_$*
 
@@ -48,6 +50,11 @@ test: sim-build
 # Numerical accuracy target of the C model against NumPy
 numerics:
 	python3 dv/model/numerics.py
+
+# Synthesis and timing of every unit on ASAP7, outside CI
+.PHONY: synth
+synth:
+	$(MAKE) -j 2 -f syn/synth.mk BUILD=$(BUILD)
 
 clean:
 	rm -rf $(BUILD)
