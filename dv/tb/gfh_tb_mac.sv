@@ -171,6 +171,7 @@ module gfh_tb_mac
   bit tx_in_frame;
   int tx_frame_low;
   int tx_stall_left;
+  int tx_stall_quiet;  // MAC cycles since the last long stall ended
   int tx_inframe_burst_left;
   bytes_t tx_bytes;
   int tx_frames;
@@ -239,6 +240,8 @@ module gfh_tb_mac
   initial begin
     forever begin
       @(posedge i_mac_clk);
+      if (tx_stall_left > 0) tx_stall_quiet = 0;
+      else tx_stall_quiet++;
       if (tx_stall_left > 0) begin
         tx_stall_left--;
         o_tx_tready <= 1'b0;
@@ -298,6 +301,12 @@ module gfh_tb_mac
       end
     end
   end
+
+  // Waits until no long stall is on and the last one ended a number of MAC cycles ago
+  task automatic wait_tx_stall_clear(int cycles);
+    /*verilator no_inline_task*/
+    while (tx_stall_left > 0 || tx_stall_quiet < cycles) @(posedge i_mac_clk);
+  endtask
 
   // The model's packet list restarts with a core reset
   function automatic void core_reset_seen();

@@ -41,6 +41,10 @@ module gfh_tb_tests_ul;
     /*verilator no_inline_task*/
     deadline = tadd(air_of(sym_wrap(last_sym + 1)), ns2cyc(ul_txwin_ns));
     tb_top.u_env.wait_now(tadd(deadline, 2000));
+    // A first beat held by a long MAC stall is cut only when the MAC takes it, and the frames
+    // stored behind it reach their release check after that, so their drops are counted once the
+    // stall has ended (1,280 MAC cycles are 2,000 core cycles).
+    tb_top.u_mac.wait_tx_stall_clear(1280);
     total_skipped = 0;
     for (int s = 0; s < NSTREAM; s++) begin
       int packets;
