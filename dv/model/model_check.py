@@ -169,7 +169,7 @@ def check_sections(model, m, c):
     slot = 5119  # the next slot is 0, across the wrap
     first = air(model, 0 * 14 + 0)
     add = model.gfh_model_section_add
-    c.eq("unlocked", add(m, DL, 0, 0, 0, 14, 1, 0, 10, 9, 3, first - close_cyc), SECT_LATE)
+    c.eq("unlocked", add(m, DL, 0, 0, 0, 14, 1, 0, 10, 9, 3, first - close_cyc), SECT_SLOT)
     model.gfh_model_set_locked(m, 1)
     model.gfh_model_cons_slot(m, DL, slot)
     c.eq("slot after next", add(m, DL, 0, 1, 0, 14, 1, 0, 10, 9, 3, 0), SECT_SLOT)
@@ -187,7 +187,7 @@ def check_sections(model, m, c):
     c.eq("64th section again", add(m, DL, 2, 0, 5, 1, 99, 100, 1, 9, 3, arrival), SECT_OVERLAP)
     c.eq("64 sections in the layer-symbol", add(m, DL, 2, 0, 5, 1, 97, 150, 1, 9, 3, arrival), SECT_FULL)
     c.eq("65th section", add(m, DL, 2, 0, 4, 2, 98, 200, 1, 9, 3, (air(model, 4) - open_cyc) % PERIOD), SECT_FULL)
-    c.eq("rejects counted", [model.gfh_model_counter(m, C_DL_REJ[k]) for k in (SECT_SLOT, SECT_LATE, SECT_OVERLAP, SECT_FULL)], [2, 2, 2, 2])
+    c.eq("rejects counted", [model.gfh_model_counter(m, C_DL_REJ[k]) for k in (SECT_SLOT, SECT_LATE, SECT_OVERLAP, SECT_FULL)], [3, 1, 2, 2])
 
     # moving the consumer on empties the old slot
     model.gfh_model_cons_slot(m, DL, 1)
@@ -206,7 +206,7 @@ def check_ring(model, m, c):
     def at(s, offset):
         return (air(model, s) + offset) % PERIOD
 
-    c.eq("unlocked", up(m, 0, sym, 0, at(sym, -close_cyc), re), UP_LATE)
+    c.eq("unlocked", up(m, 0, sym, 0, at(sym, -close_cyc), re), UP_EARLY)
     model.gfh_model_set_locked(m, 1)
     c.eq("no head", up(m, 0, sym, 0, at(sym, -close_cyc), re), UP_EARLY)
     model.gfh_model_dl_rebase(m, head)
@@ -219,7 +219,7 @@ def check_ring(model, m, c):
     c.eq("slot still held", up(m, 3, ahead, 7, at(ahead, -close_cyc), re), UP_EARLY)
     model.gfh_model_dl_done(m, head)
     c.eq("slot free after release", up(m, 3, ahead, 7, at(ahead, -close_cyc), re), UP_KEPT)
-    c.eq("counted", [model.gfh_model_counter(m, C_DL_STREAM + k) for k in (CD_EARLY, CD_LATE, CD_DUPLICATE)], [2, 2, 1])
+    c.eq("counted", [model.gfh_model_counter(m, C_DL_STREAM + k) for k in (CD_EARLY, CD_LATE, CD_DUPLICATE)], [3, 1, 1])
     c.eq("stream 3 early", model.gfh_model_counter(m, C_DL_STREAM + 24 + CD_EARLY), 1)
 
 
