@@ -206,7 +206,9 @@ Tests
      - no packet after its window
    * - ``ul_mac_stall``
      - Backpressure inside frames and 50 us stalls between frames under full load. Late frames are
-       dropped, IDs stay consecutive, drops are counted and no frame leaves late.
+       dropped or cut after a first beat that waited, IDs stay consecutive, drops are counted and no
+       frame leaves late. The drop count is compared once the last long stall has ended, because a
+       held first beat delays the release checks behind it.
      - DR6
    * - ``ul_step_backward``
      - A 20 us backward step while packets are queued. Nothing is sent twice, discards are
