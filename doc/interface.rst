@@ -375,8 +375,8 @@ U-plane message is PRB count PRBs in ascending order from the start PRB, all of 
 BFP PRB layout
 ~~~~~~~~~~~~~~
 
-At width w < 16 a PRB is 1 + 3w bytes: an exponent byte (bits 3:0 the exponent e, bits 7:4 sent as zero and ignored on receive), then
-24 mantissas of w bits as one bit string, most significant bit first, in the order I0, Q0, I1, Q1, …,
+At width w < 16 a PRB is 1 + 3w bytes: an exponent byte (bits 3:0 the exponent e, bits 7:4 sent as
+zero and ignored on receive), then 24 mantissas of w bits as one bit string, most significant bit first, in the order I0, Q0, I1, Q1, …,
 I11, Q11 for subcarriers 0 to 11. At w = 16 a PRB is 24 big-endian 16-bit samples, 48 bytes, with no
 exponent byte. At w = 9 a PRB is 28 bytes and a full layer-symbol is 7,644 bytes.
 
@@ -526,7 +526,8 @@ and weights are Q1.15, products are exact, sums are kept at full precision, and 
 round half up followed by saturation to 16 bits.
 
 A carrier-symbol that is not finished at air(m) − 3,072 is counted in ``UNDERRUN`` and sets
-``IRQ_STATUS.UNDERRUN``. It still completes with ``tlast``. Its ring slot is freed when it completes.
+``IRQ_STATUS.UNDERRUN``. It still completes with ``tlast``. Its ring slots are freed once its last PRB
+has been read from the ring, shortly before its last beat leaves.
 
 Uplink
 ------
