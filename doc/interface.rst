@@ -377,8 +377,9 @@ BFP PRB layout
 
 At width w < 16 a PRB is 1 + 3w bytes: an exponent byte (bits 3:0 the exponent e, bits 7:4 sent as
 zero and ignored on receive), then 24 mantissas of w bits as one bit string, most significant bit
-first, in the order I0, Q0, I1, Q1, …, I11, Q11 for subcarriers 0 to 11. At w = 16 a PRB is 24 big-endian 16-bit samples, 48 bytes, with no
-exponent byte. At w = 9 a PRB is 28 bytes and a full layer-symbol is 7,644 bytes.
+first, in the order I0, Q0, I1, Q1, …, I11, Q11 for subcarriers 0 to 11. At w = 16 a PRB is 24
+big-endian 16-bit samples, 48 bytes, with no exponent byte. At w = 9 a PRB is 28 bytes and a full
+layer-symbol is 7,644 bytes.
 
 Decompression gives sample = m × 2^e saturated to 16 bits, with m the sign-extended w-bit mantissa. An
 exponent above 16 − w makes the frame malformed for counting, but its samples are still used,
