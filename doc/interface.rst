@@ -34,9 +34,11 @@ Both resets are synchronous and active low, and either can be asserted alone. At
 asserted together for at least 16 cycles of each clock.
 
 - A reset of the MAC domain alone loses the beats held in the two clock-crossing FIFOs. An ingress frame
-  cut by it is rolled back and counted in ``RX_RESET_LOSS``. Egress frames that were not yet released
-  stay in the egress store and are sent after the reset. A frame that was partly released is lost and
-  counted in ``TX_RESET_LOSS``. Egress sequence counters restart at 0 after a MAC-domain reset only.
+  cut by it is rolled back and counted in ``RX_RESET_LOSS``, and a frame held whole in the crossing FIFO
+  is lost without a count. Egress frames that were not yet released stay in the egress store and are
+  sent after the reset. A frame that was released but not completed at the MAC port, including a cut
+  frame still being discarded, is lost and counted in ``TX_RESET_LOSS``. Egress sequence counters
+  restart at 0 after a MAC-domain reset only.
 - MAC RX takes a frame that starts in the first MAC cycle after a MAC-domain reset of at least 8 MAC
   cycles, provided the previous MAC-domain reset ended at least 16 MAC cycles before this one began.
   After a shorter reset, or one that follows the previous too closely, a frame that starts in the first
@@ -590,6 +592,9 @@ k is the largest count for which 16 + k × PRB bytes fits in the MTU. A packet o
 PRBs is a UL U-plane message: stream of the layer, frame, subframe, slot and start symbol of n, symbol
 count 1, S's section ID, its first PRB and p, the width, beam ID 0, and the p compressed PRBs. The frame
 is L = 14 + 4 (if tagged) + 16 + p × PRB bytes, padded to 60.
+
+Each UL stream queues at most 128 sections. A section that finds its stream's queue full is dropped
+whole and counted once in that stream's ``TX_DROP_GRANT``.
 
 The packets of one stream and symbol leave in section arrival order and, within a section, in PRB
 order. Across streams the packet with the earliest deadline goes first among those whose PRBs have all

@@ -14,8 +14,8 @@ copy of every row.
 Multiply-accumulate cell
 ------------------------
 
-The cell has four register stages and no valid or reset. A 16 × 16 multiply takes about 1.5 ns at the
-slow corner against the 1.628 ns period. We therefore split the weight into a signed high byte and an
+The cell has four register stages and no valid or reset. At the 1.628 ns period a stage holds about
+one 32-bit add, not a whole 16 × 16 multiply, so we split the weight into a signed high byte and an
 unsigned low byte and register the two shorter partial products first.
 
 .. list-table::
@@ -153,18 +153,13 @@ Note the following about the boundary cycle:
 - The CSR refuses weight writes and a second commit while a commit is pending. Assertions check this,
   so a flip never meets a shadow write in progress.
 
-Verification status
--------------------
+Verification
+------------
 
-During design the units were checked by short simulations that are not kept in the repository:
-
-- the beamformer and the combiner against plain integer reference code, with random and full-scale
-  operands and idle cycles between beats,
-- the weight store against a behavioural model of the copy rules, with random writes, reads, commits
-  and boundaries while consumer reads run,
-- the weight store together with play-out, where symbols before the first commit played zeros and each
-  later slot played the set committed for it.
-
-All matched. The unit testbenches of the beamformer and the combiner in ``dv/unit`` pass against the
-C model. The weight store is covered by the top-level tests only. None of these units has been
-synthesized against the slow corner yet, and their timing rests on the one-add-per-stage structure.
+The unit testbenches ``bf`` and ``comb`` in ``dv/unit`` (run by ``make test``) compare the beamformer
+and the combiner bit-exact with the C model, with corner and full-scale operands, rounding ties, idle
+cycles between beats and a reset with beats in flight. The weight store has no testbench of its own.
+The top-level tests ``dl_beam_partial``, ``dl_beam_after_reset``, ``dl_beam_uncommitted``,
+``csr_commit_pending``, ``dl_commit_first_symbol``, ``ul_commit_first_symbol`` and ``dl_commit_step``
+check its copy and commit rules through the ports. Synthesis with timing (``make synth``) has not been
+run for these units, and their timing rests on the one-add-per-stage structure.

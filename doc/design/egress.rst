@@ -203,55 +203,39 @@ completes has waited at most 128 cycles at its first beat and 256 after it.
 After the release check a frame can still wait for up to 13 beats ahead of it, the in-frame allowance
 of the frame in front (its first beat has been taken before the release), its own 128 + 256 cycles and
 about 11 core cycles of release latency. The 24-byte overhead in the projection gives back about
-2 beats. That is 640 MAC cycles (1,638 ns) of stalls and about 1,680 ns in all. We measured at most
-1,021 core cycles (1,662 ns) from the release decision to the last beat beyond cycles(L + 24), with
-every frame's first beat held 128 cycles and 256 stall cycles on every ``tlast``. The guard must be at
-least 1,700 ns, and the reset value of 2,000 ns is enough.
+2 beats. That is 640 MAC cycles (1,638 ns) of stalls and about 1,680 ns in all, so the guard must be
+at least 1,700 ns, and the reset value of 2,000 ns is enough. ``ul_mac_stall`` checks that no frame
+leaves late under backpressure inside frames and 50 us stalls between frames.
 
 Without the release condition on the previous first beat, a frame of 12 beats or less could be queued
-whole in the FIFO together with the tail of the frame before it, and the same MAC needed a guard of
-2,643 ns.
+whole in the FIFO together with the tail of the frame before it, and the guard would have to cover that
+frame as well.
 
-Measured figures
-----------------
+Latencies
+---------
 
-From the unit bench at 614.4 and 390.625 MHz, MAC ready unless stated.
+These are the latencies of the pipeline with the unit idle and the MAC ready.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
-     - Figure
-   * - Grant to header ready (symbol split done), idle unit
-     - 8 core cycles
+     - Core cycles
+   * - Grant to header ready (symbol split done)
+     - 8
    * - Grant to frame complete in store, 1 PRB at w = 9
-     - 19 core cycles
+     - 19
    * - Frame complete to release decision
-     - 1 core cycle
-   * - Release decision to first beat on the MAC port
-     - 10 to 11 core cycles
-   * - MAC port use, back-to-back 53-PRB frames at w = 9 (1,514 bytes)
-     - 100 %, also with 75 % buffer grants
-   * - MAC port use, back-to-back 60-byte frames (1 PRB at w = 8 or 9)
-     - 76.1 % (a frame every 10.5 MAC cycles, the line rate of 60-byte frames)
-   * - MAC port use, back-to-back 10-beat frames (1 PRB at w = 16, 2 PRBs at w = 8)
-     - 95.2 %
-   * - MAC port use, 11 beats or more per frame
-     - 100 %
-   * - Release decision to last beat beyond cycles(L + 24), first beat held 128 cycles and 256 stall
-       cycles at ``tlast`` on every frame
-     - at most 1,021 core cycles (1,662 ns)
-   * - Smallest guard without a late frame, same MAC, random tight deadlines
-     - 1,022 core cycles passes, 990 fails
-   * - First beat held 127 or 128 MAC cycles, and 129 or more
-     - frame sent, and frame cut after its first beat
-   * - Worst setup slack, slow corner (RVT SS), after global placement with the store RAM modelled by
-       flops and ideal clocks
-     - +4 ps core, +0.58 ns MAC
+     - 1
+   * - Release decision to first beat on the MAC port, through the crossing FIFO
+     - 10 to 11
 
-The bench checks every frame byte against its own framing code, the sequence IDs per stream, each
-release decision against the window rule computed independently, the counters, and that all granted
-beats are reported as departed or dropped. It runs random traffic with tight deadlines, tag changes
-and backpressure on both ports, first beats held past the cut limit, and resets of each domain alone
-in mid-traffic, also while a first beat waits and while a cut frame is read out. Timing was not run
-through the full flow with the RAM macro.
+Verification
+------------
+
+Egress has no testbench of its own. The top-level scoreboard compares every egress frame, header and
+payload, with the model and checks that sequence IDs are consecutive per stream and that no frame
+leaves after its deadline. ``eth_vlan`` checks tagged frames, ``ul_mtu_split`` and ``ul_jumbo`` the
+frame lengths, ``ul_mac_stall`` the release drops and the frames cut after a first beat that waited, and
+``reset_mac_traffic`` and ``reset_core_traffic`` the resets of each domain alone. Synthesis with timing
+(``make synth``) has not been run for this unit.

@@ -176,8 +176,8 @@ MAC domain alone
   without a count. After the reset the first beat is taken as the start of a frame. After a reset of
   at least 8 MAC cycles the FIFO is open in the first MAC cycle, so a frame whose first beat arrives
   then is kept (the beat reaches the FIFO a cycle later, from the input register). After a shorter
-  reset the FIFO opens a few cycles after the reset ends (see the figures below), and a frame that
-  starts earlier is dropped whole.
+  reset the FIFO opens a few cycles after the reset ends, and a frame that starts earlier is dropped
+  whole.
 
 Core domain alone
   The store, queues, sequence state and decompressor are cleared. The MAC side sees the core's reset
@@ -213,42 +213,33 @@ registers as that pointer, so the pointer seen with the echo is already zero. Th
 sides pass one register more than the flags, so a pointer jump caused by a peer reset is never used
 before the flag that announces it.
 
-Latencies and figures
----------------------
+The reset bounds of the specification are the design budget of the handshake: a MAC-domain reset of
+at least 8 MAC cycles, at most 12 MAC cycles of closed FIFO after a shorter reset or after a core reset,
+and 16 MAC cycles from the end of one MAC-domain reset to the start of the next, so that the old echo
+has fallen. ``reset_mac_traffic`` starts a frame in the first MAC cycle after a MAC-domain reset, and
+``reset_core_traffic`` one in the first cycle after a core reset.
 
-Measured in simulation with the 390.625 MHz MAC clock and the 614.4 MHz core clock. The reset figures
-come from a bench of the crossing FIFO alone, with random resets of 1 to 20 cycles on both sides in
-mid-traffic and synchronizers that may take a bit changing within 400 ps of the clock edge one cycle
-late.
+Latencies
+---------
+
+With the unit idle, a frame is committed a few core cycles after its ``tlast`` beat at the MAC port,
+the FIFO crossing included, and that cycle gives its arrival time. The parser streams 8 payload bytes
+a cycle and skips the rest of a frame at 16 bytes a cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
-     - Figure
-   * - MAC ``tlast`` beat to commit (arrival time)
-     - about 6 core cycles
+     - Core cycles
    * - commit to ``o_cp_valid``
-     - 13 cycles
+     - 13
    * - commit to the first decompressed word of a DL U-plane message
-     - 20 cycles
-   * - 60-byte frames back to back, a beat every MAC cycle (2,000 C-plane, 1,000 U-plane)
-     - no drop, store fill at most 5 words
-   * - 1,486-byte frames back to back, jitter buffer ready 70 % of cycles
-     - no drop, store fill at most 94 words
-   * - full store (1,011 words of 1,486-byte frames) to empty
-     - 2,066 cycles
-   * - parser drain rate
-     - 8 bytes per cycle streamed, 16 bytes per cycle skipped
-   * - shortest MAC-domain reset after which the FIFO takes a beat in the first MAC cycle
-     - 6 MAC cycles
-   * - FIFO closed after the end of a shorter MAC-domain reset
-     - at most 9 MAC cycles
-   * - FIFO closed on the MAC side after the end of a core reset
-     - at most 8 MAC cycles
-   * - last start of a MAC-domain reset after the end of the previous one that still meets the old
-       echo
-     - 15 MAC cycles
+     - 20
+
+The top-level test ``dl_malformed_gap`` checks the receive checks and their counters, ``eth_vlan``
+tagged frames, and ``dl_cplane_burst`` checks that back-to-back C-plane frames at line rate, amid
+U-plane traffic, are taken without an ingress drop. Synthesis with timing (``make synth``) has not
+been run for this unit.
 
 BFP decompressor
 ----------------
@@ -282,6 +273,6 @@ and pops the context after the last word of the frame.
 The window is captured in the issue cycle because the ring bytes it frees may be rewritten from the
 next cycle on. The pipeline stops as a whole only when the skid register behind the output register is
 full, so its enable comes from a flop. A word appears 4 cycles after it issues, and it issues in the
-cycle after its last byte is taken. Every width from 8 to 16 was run at 8 input bytes per cycle with
-the output always ready, and ``o_ready`` stayed high. ``o_exp_ovf`` pulses once per frame, with the
-first word whose exponent overflows.
+cycle after its last byte is taken. ``o_exp_ovf`` pulses once per frame, with the first word whose
+exponent overflows. ``dl_widths`` checks decompression through the radio output at every width
+from 8 to 16, saturation included.

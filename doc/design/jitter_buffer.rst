@@ -126,29 +126,33 @@ Hazards
   no slot is tagged under the old mapping as the new one takes effect.
 - Play-out reads have priority on the single port, and a write waits one cycle.
 
-Measured figures
-----------------
+Latencies
+---------
 
-These come from a Verilator unit bench of the buffer that checks every valid bit and data word
-of the head against a reference model after random writes (with early, late and duplicate
-PRBs, read contention and ready stalls), releases, rebases by one symbol both ways, a far rebase
-and a ring that spans the symbol-index wrap.
+These are the latencies of the pipeline with the FIFOs empty and no play-out read in the way.
 
 ======================================================================= ===========
 Case                                                                    Cycles
 ======================================================================= ===========
-handshake of the third word to its valid bit set, FIFO empty            11
-play-out read, request to data and valid bits                           3
+handshake of the third word to its valid bit set                        11
+play-out read, request to data and valid bits (``JB_RD_LAT``)           3
 rebase to ``o_head_sym``                                                3
-819 words into one bank while its carrier is read every 8 cycles        932
 ======================================================================= ===========
 
 A read requested 11 or more cycles after the handshake of a PRB's third word sees the PRB as
-valid, plus one cycle for each play-out read of that bank in between. The 932 cycles of the last
-case are the bank limit of 7 writes in 8 cycles.
+valid, plus one cycle for each play-out read of that bank in between. While its carrier is read
+every 8 cycles, a bank writes at most 7 words in 8 cycles, so a full ring slot of 819 words takes
+about 936 cycles to write.
 
-A Yosys synthesis of ``gfh_dl_jb`` to the ASAP7 slow corner, with the RAMs modelled as registers
-and without placement, gives a worst path of 1.29 ns against the 1.628 ns period, from the
-decision stage into a bank FIFO. The bitmap reads use registered one-hot PRB selects because
-a binary select of the 13,104 valid bits left a single register driving several thousand loads.
-Layout has not been run.
+The bitmap reads use registered one-hot PRB selects, because a binary select of the 13,104 valid
+bits would leave a single register driving several thousand loads.
+
+Verification
+------------
+
+The ``jb`` unit testbench in ``dv/unit`` (run by ``make test``) checks the valid bits and data
+words of the head against the C model, and the counters and the head, through arrivals inside,
+at and outside the window edges, duplicates, release and reuse around a ring that spans the
+symbol-index wrap, forward rebases, far jumps both ways, reads at the highest rate against
+back-to-back writes and a reset in mid-traffic. Synthesis with timing (``make synth``) has not
+been run for this unit.

@@ -131,13 +131,10 @@ Hazards
   waits for ``i_head_sym`` to match, so no ring read goes to the old head.
 - A configuration change is taken per symbol at its start, so a symbol never mixes two configurations.
 
-Measured figures
-----------------
+Latencies
+---------
 
-Measured in a simulation of ``gfh_playout`` with the real beamformer and behavioural section table,
-jitter buffer and weight store (a run with the real weight store gave the same figures). The setting is
-playout = 30 µs, both carriers at 273 PRBs and 4 layers, across the frame-ID wrap. These benches are not
-kept in the repository, and the top-level figures come from the 40-slot run.
+With ``tready`` high the pipeline runs at a fixed pace, so these figures follow from the phases above.
 
 .. list-table::
    :header-rows: 1
@@ -148,16 +145,21 @@ kept in the repository, and the top-level figures come from the 40-slot run.
      - 7
    * - First lookup to first beat at the port
      - 25
-   * - Play-out start to last beat of both carriers (13,104 beats), ``tready`` high
-     - 13,135 of the 15,360 to the deadline
-   * - The same with ``tready`` low at random 3% of cycles
-     - at most 13,567
-   * - Release to last beat at the port, ``tready`` high
+   * - Release to last beat at the port
      - 18
+   * - Play-out start to last beat of both carriers at 273 PRBs (546 PRBs, 13,104 beats)
+     - 7 + 25 + 13,103 = 13,135
 
-With ``tready`` held low for 5,000 to 70,000 cycles, every packet that ended after its deadline, and
-only those, was counted in ``UNDERRUN``, and play-out caught up in the following symbols. Forward time
-steps of 5,000 cycles to 20,000,000 cycles counted exactly the allocated PRBs of the passed-over
-symbols in the table's slots. Backward steps of 5,000 to 100,000 cycles (up to 4.6 symbols) waited
-without replaying, and one of 300,000 cycles played again from the first symbol still ahead. Synthesis
-against the slow corner has not been run yet.
+At playout = 30 µs the deadline is 18,432 − 3,072 = 15,360 cycles after the play-out start, so a full
+symbol of both carriers with ``tready`` high ends 2,225 cycles before its deadline.
+
+Verification
+------------
+
+Play-out has no testbench of its own. The top-level scoreboard compares the radio output of every
+carrier-symbol bit-exact with the model, and the PHY model checks that every packet ends 5 us before
+air time. ``dl_phy_backpressure`` holds ``tready`` low on one cycle in ten, ``dl_missing`` checks
+zero-fill and ``MISSING``, ``dl_full_size`` the full allocation, ``dl_frame_wrap`` the frame-ID wrap,
+and ``dl_step_forward`` and ``dl_step_backward`` the rebase after a time step, passed-over symbols
+counted missing and no symbol played twice. ``UNDERRUN`` is compared with the testbench's own count
+after every test. Synthesis with timing (``make synth``) has not been run for this unit.

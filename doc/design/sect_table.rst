@@ -118,9 +118,10 @@ rejected section takes ``6 + S`` cycles.
 
 This bounds the wait of a section behind a full queue. Sections that do not overlap share at most
 their edge words, so 65 sections write at most 100 map words per symbol between them, fresh rows
-included. The last of them is therefore in the table within 2,720 cycles of its arrival
+included. The last of them is therefore in the table within 2,709 cycles of its arrival
 (``65 * 20 + 14 * 100`` plus the 9 cycles of checks and queue), and one more cycle for every
-lookup of its carrier that meets an edge read.
+lookup of its carrier that meets an edge read. This is the design's bound against the 4,000 cycles
+of the specification.
 
 Hazards
 -------
@@ -157,24 +158,23 @@ list (UL)   ``SECT_LIST_LAT`` = 2 entry ``idx`` of the stream's list and ``o_lis
 The lists keep the order in which a stream's sections arrived at the table, because a lane
 handles its records in queue order.
 
-Measured figures
-----------------
+Write times
+-----------
 
-We measured these in a Verilator unit bench of the table, from the cycle the first record
-enters ``i_rec`` to the cycle the lane is idle again. The figures include the 9 cycles of the
-arrival checks and the queue.
+The formula above gives these times from the cycle the first record enters ``i_rec`` to the
+cycle the lane is idle again, with no lookup meeting an edge read. They include the 9 cycles of
+the arrival checks and the queue.
 
 ========================================================== ===========
 Case                                                       Cycles
 ========================================================== ===========
 64 sections of 4 PRBs x 14 symbols, one lane, fresh rows   2,423
 one 273-PRB 14-symbol section, fresh rows                  281
-one 272-PRB 14-symbol section, rows in use                 281
+one 272-PRB 14-symbol section from PRB 1, rows in use      281
 ========================================================== ===========
 
-The 64 sections stay below the 3,000-cycle target. The bench also checks every lookup, ls and
-list answer of both slots against a reference model after random traffic on all lanes, with
-lookups running during the writes, a consumer move while a lane was busy, and queue overflow.
-A Yosys synthesis of ``gfh_sect_lane`` and ``gfh_sect_admit`` to the ASAP7 slow corner, with
-the RAMs modelled as registers and without placement, gives worst paths of 0.99 ns and 0.90 ns
-against the 1.628 ns period. Layout has not been run.
+The table has no testbench of its own. ``dl_cplane_burst`` sends 16 full-band 14-symbol sections
+back to back amid U-plane traffic and checks that none is dropped and no PRB is unscheduled or
+missing. ``dl_cplane_64`` and ``ul_seq_wrap`` send 65 sections to one stream and check that the
+65th is rejected as full. Synthesis with timing (``make synth``) has not been run for this
+unit.

@@ -190,44 +190,17 @@ The 128 increments of up to 511 are registered at the block edge, because they c
 Each counter then adds its increment in one cycle and saturates on the carry out. This is a 9-bit add
 and a 23-bit increment, well under one 32-bit add. A clear loads the increment of that cycle.
 
-Results
--------
+Size and checks
+---------------
 
-Figures from Yosys generic synthesis (flattened, gates of two inputs and multiplexers), which we use
-only to compare modules and to find the deepest paths.
+The counter bank holds 128 counters of 32 bits and 128 registered increments of 9 bits, 5,248 flops.
+Counter indices that no unit drives have constant zero increments at the top level, so synthesis can
+remove them.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - Flops
-     - Deepest flop-to-flop path (gates)
-   * - ``gfh_time_base``
-     - 5,328
-     - 611
-     - 62, "now" to the step difference (33-bit subtract)
-   * - ``gfh_csr`` with its sub-modules
-     - 45,093
-     - 7,751
-     - 56, the 28-bit add of the rate conversion
-   * - ``gfh_counters`` alone
-     - 32,566
-     - 5,248
-     - 42
-   * - ``gfh_csr_cfg`` alone
-     - 10,059
-     - 2,268
-     - 56
-   * - ``gfh_csr_validate`` alone
-     - 3,762
-     - 486
-     - 48
-
-The counter bank is most of the CSR. Counter indices that no unit drives have constant zero increments
-at the top level and are removed there.
-
-Verilator ``--lint-only -Wall`` reports only unused package parameters for both tops, and slang and
-Yosys (``check``, no latches) are clean. ``dv/regs`` checks every address, field position, code,
-counter index and reset value of ``include/gfh_regs.h`` against ``gfh_pkg`` and the CSR after reset.
-The time base and CSR have no testbench of their own. They are tested through the top-level ports.
+``make lint`` and ``make elab`` check the whole design, these modules included. ``dv/regs`` (run by
+``make test``) checks the addresses, field positions, codes, counter indices and reset values of
+``include/gfh_regs.h`` against ``gfh_pkg`` and the CSR after reset. The time base and CSR have no
+testbench of their own. The top-level tests ``time_lock``, ``time_wrap_pps`` and ``time_step`` check
+lock, strobes, the frame-ID wrap and time steps, and the ``csr_*`` tests check reset values,
+configuration rejects, bring-up, APB errors, access right after reset and pending commits. Synthesis
+with timing (``make synth``) has not been run for these modules.

@@ -138,30 +138,12 @@ cycle. A capture start in the flush cycle itself is kept. A grant already in the
    * - ``IRQ_TX_DROP``
      - either drop above
 
-Results
--------
+Verification
+------------
 
-A unit sanity testbench drove the scheduler with real symbol timing across the symbol index wrap, with
-a list model, progress at the capture rate (one PRB per 24 cycles), a 16 KB egress store model and a
-MAC at 25 Gb/s with random grant backpressure. Per-stream packet order and fields, readiness and the
-burst bound were checked on every cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Result
-   * - Full load, 2 carriers × 4 layers × 273 PRBs at width 9, 1,500 MTU, tagged, 20 Gb/s, bucket
-       18,000, txwin 40 µs, 12 symbols
-     - 767 packets, no drop, last byte at most 7.9 µs after the last PRB of its symbol was captured
-   * - Random sections with holes, a 50 µs MAC stall, a flush after the copy and a flush during a copy
-     - no late departure outside the stall, drops counted, discards 33 of 33 packets
-   * - Copy of 29 sections over 4 layers
-     - 54 cycles from capture start to the last descriptor
-   * - Grant spacing
-     - at least 8 cycles, against about 16 for the smallest frame at line rate
-   * - Worst path at the slow corner (RVT, SS): Yosys and ABC, RAMs as flops, OpenROAD fanout
-       buffering before placement, no wires
-     - 1.24 ns against 1.628 ns. The shaper alone, 1.21 ns.
-   * - Flops besides the descriptor RAMs
-     - about 4,200
+The scheduler has no testbench of its own. The top-level tests check it through the MAC port:
+``ul_basic`` the packets of a captured symbol, ``ul_mtu_split`` and ``ul_jumbo`` the split into packets
+of k PRBs, ``ul_seq_wrap`` consecutive sequence IDs, ``ul_window_drop`` the drops of late packets,
+``ul_mac_stall`` drops and deadlines under MAC stalls, ``ul_shaper`` the burst bound, and
+``ul_step_backward`` the flush and ``STEP_DISCARD``. The burst check at the MAC port runs in every
+test. Synthesis with timing (``make synth``) has not been run for this unit.

@@ -137,9 +137,8 @@ mantissas as one bit string, most significant bit first, zero past 1 + 3w bytes.
 always 0 and the slot holds the 24 samples big-endian. The first word leaves ``COMP_LAT`` = 4 cycles
 after the 12th RE.
 
-The add and the shift have a stage each because the exponent steers all 24 shifters. With its
-fanout buffered, the shift stage takes about 0.94 ns at the slow corner, where add and shift in one
-stage took about 1.32 ns and left too little room for wiring.
+The add and the shift have a stage each, because the exponent steers all 24 shifters and so carries a
+large fanout.
 
 The compressor counts REs itself. A PRB with fewer than 12 REs (a carrier-symbol cut short, which the
 radio port must not send) leaves the next PRB of that layer misaligned and trips an assertion. The
@@ -193,33 +192,14 @@ may not exceed 39,744 cycles. A frame that read a PRB after it was overwritten t
 release check after its deadline and is dropped there. This holds after a forward time step too,
 since the deadline is compared with the stepped time.
 
-Results
--------
+Verification
+------------
 
-The behaviour rows come from a unit sanity testbench with models of the section table, the weight
-store and the combiner, at 5 and 3 PRBs, widths 9 and 16, and 4 and 2 layers. The compressor was also
-run in its own unit testbench against the C model. The timing rows come from Yosys and ABC at the
-slow corner (RVT, SS) with the RAMs replaced by flops, followed by OpenROAD fanout buffering before
-placement, so wires are not included.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Result
-   * - Buffer contents against an independent combine and compress model
-     - 6,366 words, no mismatch
-   * - Discards (symbol mismatch, late start, backward step), flush, symbol index wrap
-     - as expected
-   * - ``gfh_bfp_comp`` against an independent model, 3,000 PRBs, all widths, gaps and back-to-back
-     - no mismatch
-   * - First beat to ``o_cap_start``
-     - 4 cycles
-   * - Last beat of a PRB to ``o_progress``
-     - 35 cycles
-   * - ``gfh_bfp_comp`` unit testbench against the C model
-     - 5,997 PRBs, pass
-   * - Worst path
-     - 0.96 ns against 1.628 ns
-   * - Flops besides the RAMs
-     - about 12,900, of which about 2,000 in each compressor
+The ``comp`` unit testbench in ``dv/unit`` (run by ``make test``) compares ``gfh_bfp_comp`` bit-exact
+with the C model at every width, back to back and paced like capture, with full-scale values,
+rounding ties and a reset inside a PRB. The rest of the unit has no testbench of its own. The
+top-level tests check it through the ports: ``ul_basic`` the combined and compressed packets,
+``ul_commit_first_symbol`` the first capture and its boundary, ``ul_width_change`` the width per slot,
+``ul_frame_wrap`` the frame-ID wrap, ``ul_step_backward`` capture after a backward step and
+``reset_core_traffic`` radio RX beats in the first cycle after a reset. Synthesis with timing
+(``make synth``) has not been run for this unit.
