@@ -24,7 +24,7 @@ Testbench
        traffic resumes in the first cycle after it.
    * - PHY model
      - Takes every radio TX packet, checks ``tuser``, checks that it ends 5 us before air time and
-       compares it bit-exact with the model. On radio RX it sends uplink symbol n a fixed 200 cycles
+       that carrier 0 comes first in its symbol period, and compares it bit-exact with the model. On radio RX it sends uplink symbol n a fixed 200 cycles
        after the strobe of symbol n + 1, carrier 0 then carrier 1.
    * - Timing model
      - Drives ``i_tod`` and ``i_pps`` with the setup and hold of the interface specification, keeps
@@ -135,6 +135,13 @@ Tests
      - Traffic for the last 2 symbols of frame 255 and the first 2 of frame 0, with a PPS at the
        wrap. No early, late, missing, underrun or step.
      - DR1
+   * - ``dl_two_carriers``
+     - Both carriers at 273 PRBs, 4 layers and 9-bit BFP, each layer with its own beam. Full-band
+       sections of 2 symbols on all 8 streams, then the U-plane of both carriers and symbols in
+       frames of at most 53 PRBs, shuffled and back to back at line rate. Every carrier-symbol is
+       exact, carrier 0 leads in each symbol period, and nothing is dropped, early, late, missing,
+       unscheduled or underrun.
+     - both carriers
    * - ``dl_cplane_burst``
      - 16 full-band 14-symbol sections (DL and UL of all 8 streams) back to back at line rate, amid
        the first symbol's U-plane of both carriers. No ingress drop, no C-plane drop, no
@@ -195,6 +202,12 @@ Tests
      - UL sections and packets of the last 2 symbols of frame 255 and the first 2 of frame 0, with a
        PPS at the wrap. No section rejected, every packet in its window.
      - DR1
+   * - ``ul_two_carriers``
+     - Both carriers at 273 PRBs, 4 layers and 9-bit BFP, full-band UL sections of 2 symbols on all 8
+       streams, with the reset windows and a 20,000 Mb/s shaper. All 96 packets leave in their
+       window, exact, with no drop. The time from each symbol's last RE on radio RX to the end of its
+       last frame on MAC TX is printed and must stay within 30 us.
+     - both carriers, uplink completion
    * - ``ul_mtu_split``
      - Sections of 120, 60 and 50 PRBs split at the 1,500-byte MTU.
      - corner case MTU split
@@ -231,7 +244,7 @@ Every test also runs the burst check, the sequence check and the assertions abov
 Not checked here
 ----------------
 
-- The sustained-load, uplink-completion and burst-bound targets over 40 slots belong to the
-  full-size run, not to these short tests.
+- The sustained-load and burst-bound targets over 40 slots belong to the full-size run, not to
+  these short tests. ``ul_two_carriers`` checks uplink completion over 2 symbols only.
 - Frames that reach the MAC side within a few cycles of a core reset may be dropped there or
   counted late by the core, so ``reset_core_traffic`` does not compare counters with the model.

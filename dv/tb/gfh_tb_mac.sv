@@ -187,6 +187,7 @@ module gfh_tb_mac
   int tx_late_frames;
   int tx_jumbo_frames;
   int tx_sent_flushed;
+  longint tx_sym_last_cyc[int];  // per uplink symbol, the core cycle its last frame ended
 
   // Burst bound at the MAC port
   real bucket_level;  // bytes above the shaper's long-term rate
@@ -426,6 +427,7 @@ module gfh_tb_mac
 
     // Window at the MAC port, the last byte leaving now
     now = now_tb();
+    tx_sym_last_cyc[sym_idx] = cyc_now();
     if (tdiff(now, e_deadline) > 0) begin
       tx_late_frames++;
       tb_fail($sformatf(

@@ -113,6 +113,10 @@ module gfh_tb_phy
               packet_sym
               ));
     sym_idx = play_list[found];
+
+    // Carrier 0 first in every symbol period
+    if (packet_carrier == 1 && play_owed[sym_idx][0])
+      tb_fail($sformatf("radio TX carrier 1 of symbol %0d came before carrier 0", sym_idx));
     play_owed[sym_idx][packet_carrier] = 1'b0;
     dl_packets++;
 
@@ -182,6 +186,7 @@ module gfh_tb_phy
   int ul_last_captured = -1;
   int ul_discarded;
   bit ul_busy;
+  longint ul_last_beat_cyc[int];  // per captured symbol, the cycle its last beat was taken
 
   initial begin
     forever begin
@@ -250,6 +255,7 @@ module gfh_tb_phy
         if (ahead) gfh_dpi_ul_rx_beat(c, sym_idx, b, data);
         @(posedge i_clk);
       end
+      if (ahead) ul_last_beat_cyc[sym_idx] = cyc_now() - 1;
     end
     o_rrx_tvalid <= 1'b0;
     o_rrx_tlast  <= 1'b0;

@@ -313,6 +313,71 @@ module gfh_tb_tests_dl;
     finish(first + 1);
   endtask
 
+  // BOTH CARRIERS AT FULL SIZE
+  // Full-band sections of 2 symbols on all 8 streams, then their U-plane frames of at most 53 PRBs
+  // shuffled over both carriers and symbols, all back to back at line rate. The frames take about
+  // 40 us, so they start once the second symbol's window is open and end about 5 us before the
+  // first symbol's window closes.
+  task automatic dl_two_carriers();
+    int first;
+    int slot;
+    int order[$];
+    int beam[NCARRIER][NLAYER];
+    /*verilator no_inline_task*/
+    watchdog_cycles = 500_000;
+    first = 2444 * 14 + 1;
+    slot = slot_of_sym(first);
+    tb_top.u_env.power_on();
+    tb_top.u_env.cfg_carrier(0, 273, 4, 9);
+    tb_top.u_env.cfg_carrier(1, 273, 4, 9);
+    tb_top.u_env.cfg_win_dl(125000, 40000, 30000);
+    tb_top.u_env.cfg_shaper(20000, 18000);
+    tb_top.u_env.cfg_mtu(0);
+    for (int c = 0; c < NCARRIER; c++) begin
+      for (int l = 0; l < NLAYER; l++) begin
+        beam[c][l] = beam_of_layer[l] - 4 * c;
+        tb_top.u_env.weight_row_random(M_DL, c, beam[c][l]);
+      end
+    end
+    tb_top.u_env.commit(M_DL, slot);
+    tb_top.u_env.lock_before(first, LEAD);
+    wait_open(first + 1);
+
+    // Sections of every stream
+    for (int c = 0; c < NCARRIER; c++)
+      for (int l = 0; l < NLAYER; l++)
+        tb_top.u_env.send_cplane(M_DL, c, l, slot, first % 14, 2, 5 + l, 0, 273, beam[c][l]);
+
+    // Frames of both symbols and carriers in random order
+    for (int s = 0; s < 2; s++)
+      for (int c = 0; c < NCARRIER; c++)
+        for (int l = 0; l < NLAYER; l++)
+          for (int p = 0; p < 273; p += 53) order.push_back((s << 24) | (c << 20) | (l << 16) | p);
+    order.shuffle();
+    foreach (order[i]) begin
+      int p;
+      p = order[i] & 16'hFFFF;
+      tb_top.u_env.send_uplane((order[i] >> 20) & 1, (order[i] >> 16) & 3, first + (order[i] >> 24),
+                               p, 273 - p < 53 ? 273 - p : 53);
+    end
+    tb_top.u_mac.wait_rx_idle();
+    tb_info($sformatf(
+            "%0d U-plane frames received, the last %0d cycles before the first close",
+            order.size(),
+            tdiff(
+                tadd(air_of(first), P - dl_close_cyc()), now_tb()
+            )
+            ));
+
+    finish(first + 1);
+    tb_top.u_env.check_dl_clean(1);
+    if (tb_top.u_phy.dl_nonzero_packets < 4)
+      tb_fail($sformatf(
+              "%0d radio TX packets carried signal, expected the 4 carrier-symbols",
+              tb_top.u_phy.dl_nonzero_packets
+              ));
+  endtask
+
   // TRAFFIC ACROSS THE FRAME-ID WRAP
   task automatic dl_frame_wrap();
     int last_old;

@@ -262,6 +262,71 @@ module gfh_tb_tests_ul;
       tb_fail($sformatf("%0d frames, expected 12", tb_top.u_mac.tx_frames));
   endtask
 
+  // BOTH CARRIERS AT FULL SIZE
+  // Full-band sections of 2 symbols on all 8 streams, with the reset windows and the bring-up
+  // shaper. Each symbol's completion is the time from its last RE on radio RX to the end of its last
+  // frame on MAC TX.
+  task automatic ul_two_carriers();
+    localparam int COMPLETION_MAX = 18432;  // 30 us
+    int first;
+    int slot;
+    int beam  [NCARRIER][NLAYER];
+    /*verilator no_inline_task*/
+    watchdog_cycles = 500_000;
+    first = 2500 * 14 + 2;
+    slot = slot_of_sym(first);
+    tb_top.u_env.power_on();
+    tb_top.u_env.cfg_carrier(0, 273, 4, 9);
+    tb_top.u_env.cfg_carrier(1, 273, 4, 9);
+    tb_top.u_env.cfg_shaper(20000, 18000);
+    tb_top.u_env.cfg_mtu(0);
+    for (int c = 0; c < NCARRIER; c++) begin
+      for (int l = 0; l < NLAYER; l++) begin
+        beam[c][l] = 300 + 10 * c + l;
+        tb_top.u_env.weight_row_random(M_UL, c, beam[c][l]);
+      end
+    end
+    tb_top.u_env.commit(M_UL, slot);
+    tb_top.u_phy.ul_active = 1;
+    tb_top.u_env.lock_before(first, LEAD);
+    wait_ul_open(first);
+    for (int c = 0; c < NCARRIER; c++)
+      for (int l = 0; l < NLAYER; l++)
+        tb_top.u_env.send_cplane(M_UL, c, l, slot, first % 14, 2, 16 * (c * NLAYER + l), 0, 273,
+                                 beam[c][l]);
+    finish(first + 1);
+
+    if (expected_packets() != 96 || tb_top.u_mac.tx_frames != 96)
+      tb_fail($sformatf(
+              "model made %0d packets and %0d frames left, expected 96",
+              expected_packets(),
+              tb_top.u_mac.tx_frames
+              ));
+
+    // Uplink completion per symbol
+    for (int k = 0; k < 2; k++) begin
+      longint completion;
+      if (!tb_top.u_phy.ul_last_beat_cyc.exists(
+              first + k
+          ) || !tb_top.u_mac.tx_sym_last_cyc.exists(
+              first + k
+          ))
+        tb_fail($sformatf("symbol %0d has no capture or no frame", first + k));
+      completion = tb_top.u_mac.tx_sym_last_cyc[first+k] - tb_top.u_phy.ul_last_beat_cyc[first+k];
+      tb_info($sformatf(
+              "symbol %0d: last RE to last frame %0d cycles (%0.2f us)",
+              first + k,
+              completion,
+              real'(completion) / 614.4
+              ));
+      if (completion > COMPLETION_MAX)
+        tb_fail(
+            $sformatf(
+            "symbol %0d completed %0d cycles after its last RE, over 30 us", first + k, completion
+            ));
+    end
+  endtask
+
   // SECTIONS SPLIT AT A 1,500-BYTE MTU
   task automatic ul_mtu_split();
     int first;
