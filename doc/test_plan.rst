@@ -238,13 +238,47 @@ Tests
        reset, then a second bring-up with traffic. IDs stay consecutive and jumbo frames are still
        sent.
      - DR5
+   * - ``full_load``
+     - Both carriers at 273 PRBs, 4 layers, 8 antennas, 9-bit BFP and MTU 1,500, with both
+       directions loaded for 40 slots (``+slots=N`` runs fewer). Every slot has one full-band
+       14-symbol section per stream in each direction, sent during the slot before. The DL U-plane
+       of each symbol pair is one back-to-back burst at line rate, shuffled over carriers, layers
+       and symbols, that starts 2 to 3 us after the second symbol's window opens and must end at
+       least 2 us before the first symbol's window closes. No ingress drop, underrun, section
+       rejection, UL drop, or early, late, missing or unscheduled PRB. Every carrier-symbol is exact,
+       every UL packet leaves exact, and each UL symbol completes within 30 us of its last RE on
+       radio RX. The test prints the ingress drops, the underruns, the worst UL completion, the
+       largest 2 us burst against its bound and the simulation rate.
+     - sustained load, uplink completion, burst bound
 
 Every test also runs the burst check, the sequence check and the assertions above.
+
+Full-load run
+-------------
+
+``full_load`` is left out of ``tests.list`` because its 40 slots take about 8 minutes of wall
+time. It runs on the top-level build from the repository root:
+
+.. code-block:: none
+
+   build/top/Vtb_top +test=full_load +seed=46 +verilator+rand+reset+2 +verilator+seed+46
+
+``+slots=N`` shortens the run to N slots, and the targets are checked in the same way. The closing
+line has this form:
+
+.. code-block:: none
+
+   full_load: ingress drops 0, underruns 0, worst UL completion N cycles (X us), burst peak B bytes
+   of bound M, rate R cycles/s, wall W s
+
+The burst peak is the largest byte count at the MAC TX port in any 2 us window, and the bound is
+rate × 2 us + bucket. The rate is core cycles simulated per second of wall time over the whole run.
+It depends on the machine, so it is printed and not checked.
 
 Not checked here
 ----------------
 
-- The sustained-load and burst-bound targets over 40 slots belong to the full-size run, not to
-  these short tests. ``ul_two_carriers`` checks uplink completion over 2 symbols only.
+- The sustained-load, uplink-completion and burst-bound targets over 40 slots are measured only by
+  ``full_load``, which CI does not run. ``ul_two_carriers`` checks uplink completion over 2 symbols.
 - Frames that reach the MAC side within a few cycles of a core reset may be dropped there or
   counted late by the core, so ``reset_core_traffic`` does not compare counters with the model.

@@ -189,6 +189,7 @@ module tb_top;
   gfh_tb_tests_dl u_tests_dl ();
   gfh_tb_tests_ul u_tests_ul ();
   gfh_tb_tests_reset u_tests_reset ();
+  gfh_tb_tests_load u_tests_load ();
 
   // CORE RESET
   initial begin
@@ -300,6 +301,8 @@ module tb_top;
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();
+      // full load
+      "full_load": u_tests_load.full_load();
       default: tb_fail("unknown test");
     endcase
 
