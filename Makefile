@@ -14,7 +14,7 @@ MODEL_C := $(wildcard dv/model/*.c)
 MODEL_SV := dv/model/gfh_model_pkg.sv
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test sim-build numerics clean
+.PHONY: all lint elab test sim-build numerics full-load clean
 
 all: lint elab test
 
@@ -50,6 +50,10 @@ test: sim-build
 # Numerical accuracy target of the C model against NumPy
 numerics:
 	python3 dv/model/numerics.py
+
+# The 40-slot full-load run of both carriers and directions, about 8 minutes, outside CI
+full-load: $(BUILD)/top/Vtb_top
+	$(BUILD)/top/Vtb_top +test=full_load +seed=46 +verilator+rand+reset+2 +verilator+seed+46
 
 # Synthesis and timing of every unit on ASAP7, outside CI
 .PHONY: synth

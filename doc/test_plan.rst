@@ -257,11 +257,7 @@ Full-load run
 -------------
 
 ``full_load`` is left out of ``tests.list`` because its 40 slots take about 8 minutes of wall
-time. It runs on the top-level build from the repository root:
-
-.. code-block:: none
-
-   build/top/Vtb_top +test=full_load +seed=46 +verilator+rand+reset+2 +verilator+seed+46
+time. ``make full-load`` builds the top-level testbench and runs it with seed 46.
 
 ``+slots=N`` shortens the run to N slots, and the targets are checked in the same way. The closing
 line has this form:
