@@ -71,7 +71,8 @@ First review
      - medium
      - One 40-slot run measures the three targets with both directions loaded, coverage reuses it and
        mutants map to short tests.
-     - The full-size run is not yet built, so the simulation rate is not yet measured
+     - ``make full-load``, which reports 25,380 simulated cycles per second, short of the 40,000
+       target, so the 40-slot run stays outside CI
 
 Second review
 -------------

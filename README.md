@@ -71,16 +71,30 @@ installs the Debian packages it needs and runs the test command.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
+| DL sustained load, both carriers at 273 PRBs, 4 layers, 9-bit BFP, line-rate bursts in random order | zero ingress drops and zero radio-port underruns over 40 slots | 0 drops and 0 underruns over 40 slots, every carrier-symbol bit-exact to the C model | `make full-load` |
+| UL completion at full allocation, shaper at 20 Gb/s | every symbol's packets leave within 30 us of its last RE | worst symbol 2.50 us over 560 symbols | `make full-load` |
+| UL burst bound over any 2 us | at most rate × interval + bucket (23,000 bytes) | peak 6,232 bytes | `make full-load` |
 | C model DL error against NumPy, 256-QAM at −12 dBFS | below −65 dB | −86.0 dB at every width 8 to 16 | `make numerics` |
 | C model error against the uncompressed source, width 16 | below −65 dB | −86.0 dB | `make numerics` |
-| compression and beamforming bit-exact to the C model | bit-exact | bit-exact in every unit and top-level test that ran | `make test` |
+| Compression and beamforming bit-exact to the C model | bit-exact | bit-exact in every unit and top-level test | `make test` |
+| Full-size simulation rate | at least 40,000 core cycles per second | 25,380 core cycles per second | `make full-load` |
 
-The full-load targets (40-slot downlink sustained load, uplink completion within 30 us and the 2 us
-burst bound at full allocation) are not measured yet, because the full-size two-carrier run is not
-built. The burst bound is checked at the MAC port in every uplink test that runs.
+The full-load run takes about 8 minutes, so CI runs the shorter tests of `make test` instead, among
+them `dl_two_carriers` and `ul_two_carriers` at full size over 2 symbols.
 
 ## Known issues
 
-- The full-size 40-slot run with both carriers is not built, so the sustained-load, uplink-completion
-  and burst-bound targets at full load are not measured.
-- Coverage, formal proofs, mutants, synthesis with timing and layout are not run yet.
+- The full-size run simulates 25,380 core cycles per second against the 40,000 it needs to fit CI,
+  so the 40-slot targets are measured by `make full-load` outside CI.
+- Coverage, formal proofs, mutants, synthesis with timing and layout are not run in CI yet.
+- At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
+  core cycles before the reset was seen, is counted in `TX_FRAMES` although the MAC may not have
+  received it whole. Only the counter is affected.
+- The jitter buffer's "ring slot held by another symbol" early case cannot occur, because ring tags
+  follow the head. The check is kept as specified.
+- `RSN_UL_LOAD` is never reported, because the uplink load equals the downlink load, which is checked
+  first.
+- Back-to-back minimum-size uplink frames cannot fill the port, because a frame is released only after
+  the MAC has taken the first beat of the frame in front.
+- The model has no configuration-check function, so `csr_reject` takes its expected reasons from the
+  rules in `doc/registers.rst`, one broken rule per write.
