@@ -7,9 +7,11 @@ RTL_F := rtl/gfh.f
 export TMPDIR ?= /tmp
 
 VERILATOR ?= verilator
+# C++ optimization of simulation builds: -O1 keeps CI builds short, the full-load run uses -O2
+SIM_OPT ?= -O1
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
-	-CFLAGS "-O1 -std=c11" -Idv/model
+	-CFLAGS "$(SIM_OPT) -std=c11" -Idv/model
 MODEL_C := $(wildcard dv/model/*.c)
 MODEL_SV := dv/model/gfh_model_pkg.sv
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
@@ -51,9 +53,10 @@ test: sim-build
 numerics:
 	python3 dv/model/numerics.py
 
-# The 40-slot full-load run of both carriers and directions, about 8 minutes, outside CI
-full-load: $(BUILD)/top/Vtb_top
-	$(BUILD)/top/Vtb_top +test=full_load +seed=46 +verilator+rand+reset+2 +verilator+seed+46
+# The 40-slot full-load run of both carriers and directions, outside CI
+full-load:
+	$(MAKE) BUILD=$(BUILD)/fast SIM_OPT=-O2 $(BUILD)/fast/top/Vtb_top
+	$(BUILD)/fast/top/Vtb_top +test=full_load +seed=46 +verilator+rand+reset+2 +verilator+seed+46
 
 # Synthesis and timing of every unit on ASAP7, outside CI
 .PHONY: synth
