@@ -71,9 +71,9 @@ The unit never stalls and carries ``i_user`` alongside the data.
    * - ``i_user``
      - sideband, returned unchanged on ``o_user``
    * - ``o_y[k]``
-     - output RE of lane k, ``BF_LAT`` = 8 cycles after ``i_valid``
+     - output RE of lane k, ``BF_LAT`` = 9 cycles after ``i_valid``
 
-The latency is the skew of the last layer (3), the cell (4) and the output stage (1).
+The latency is the input register (1), the skew of the last layer (3), the cell (4) and the output stage (1).
 
 Uplink combiner
 ---------------
@@ -97,7 +97,7 @@ carries the bias 2^14, so the bias is added once per subcarrier.
    * - ``o_user``
      - ``i_user`` of the second beat
    * - Latency
-     - ``COMB_LAT`` = 9 cycles from the second beat: skew 3, cell 4, pair sum 1, rounding 1
+     - ``COMB_LAT`` = 10 cycles from the second beat: input register 1, skew 3, cell 4, pair sum 1, rounding 1
 
 Assertions check that first and second beats alternate.
 

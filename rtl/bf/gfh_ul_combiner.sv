@@ -17,8 +17,8 @@ module gfh_ul_combiner
   localparam int unsigned USER_W = RADIO_USER_W + 1;
   localparam int unsigned ROUND_SHIFT = SAMPLE_W - 1;  // Q1.15
   localparam logic signed [ACC_W-1:0] ROUND_BIAS = ACC_W'(1) <<< (ROUND_SHIFT - 1);
-  localparam int unsigned CHAIN_LAT = RE_PER_BEAT - 1 + CMAC_LAT;
-  localparam int unsigned BIAS_LAT = CMAC_LAT - 1;  // where stage 0 adds its partial sum
+  localparam int unsigned CHAIN_LAT = 1 + RE_PER_BEAT - 1 + CMAC_LAT;  // input register, skew, cell
+  localparam int unsigned BIAS_LAT = 1 + CMAC_LAT - 1;  // where stage 0 adds its partial sum
 
   // Saturate (acc >>> 15) to a sample, the bias is already in acc
   function automatic logic [SAMPLE_W-1:0] round_sat(input logic signed [ACC_W-1:0] acc);
@@ -29,6 +29,8 @@ module gfh_ul_combiner
       round_sat = acc[ACC_W-1] ? {1'b1, {(SAMPLE_W - 1) {1'b0}}} : {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   endfunction
 
+  logic        [RE_PER_BEAT-1:0][  RE_W-1:0]           x_in_r;
+  logic        [RE_PER_BEAT-1:0][NLAYER-1:0][RE_W-1:0] w_in_r;
   logic        [RE_PER_BEAT-1:0][  RE_W-1:0]           x_skew;
   logic        [RE_PER_BEAT-1:0][NLAYER-1:0][RE_W-1:0] w_skew;
   logic signed [      ACC_W-1:0]                       chain_re    [RE_PER_BEAT] [NLAYER];
@@ -45,19 +47,26 @@ module gfh_ul_combiner
   logic                                                chain_valid;
   logic                                                chain_first;
 
+  // INPUT REGISTERS
+  // Each sample fans out to four cells, so the operands are registered before the multipliers.
+  always_ff @(posedge i_clk) begin
+    x_in_r <= i_x;
+    w_in_r <= i_w;
+  end
+
   // INPUT SKEW
   // Lane k enters its stage k cycles late so that it meets the partial sums of lane k - 1.
   for (genvar k = 0; k < RE_PER_BEAT; k++) begin : g_skew
     if (k == 0) begin : g_direct
-      assign x_skew[k] = i_x[k];
-      assign w_skew[k] = i_w[k];
+      assign x_skew[k] = x_in_r[k];
+      assign w_skew[k] = w_in_r[k];
     end else begin : g_delay
       logic [RE_W-1:0] x_line_r[k];
       logic [NLAYER-1:0][RE_W-1:0] w_line_r[k];
 
       always_ff @(posedge i_clk) begin
-        x_line_r[0] <= i_x[k];
-        w_line_r[0] <= i_w[k];
+        x_line_r[0] <= x_in_r[k];
+        w_line_r[0] <= w_in_r[k];
         for (int d = 1; d < k; d++) begin
           x_line_r[d] <= x_line_r[d-1];
           w_line_r[d] <= w_line_r[d-1];

@@ -446,8 +446,8 @@ package gfh_pkg;
   localparam int unsigned WS_RD_LAT = 3;  // weight store row
   localparam int unsigned CAPBUF_RD_LAT = 2;  // capture buffer word, from the accepted request
   localparam int unsigned CMAC_LAT = 4;  // multiply-accumulate cell, operands to partial sum
-  localparam int unsigned BF_LAT = 8;  // beamformer, i_valid to o_valid
-  localparam int unsigned COMB_LAT = 9;  // combiner, second beat to o_valid
+  localparam int unsigned BF_LAT = 9;  // beamformer, i_valid to o_valid
+  localparam int unsigned COMB_LAT = 10;  // combiner, second beat to o_valid
   localparam int unsigned COMP_LAT = 4;  // compressor, i_last to first word
 
   // TIME BASE AND REGISTER FIELDS
