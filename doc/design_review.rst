@@ -71,7 +71,7 @@ First review
      - medium
      - One 40-slot run measures the three targets with both directions loaded, coverage reuses it and
        mutants map to short tests.
-     - ``make full-load``, which reports 25,380 simulated cycles per second, short of the 40,000
+     - ``make full-load``, which reports 27,172 simulated cycles per second, short of the 40,000
        target, so the 40-slot run stays outside CI
 
 Second review

@@ -77,14 +77,14 @@ installs the Debian packages it needs and runs the test command.
 | C model DL error against NumPy, 256-QAM at −12 dBFS | below −65 dB | −86.0 dB at every width 8 to 16 | `make numerics` |
 | C model error against the uncompressed source, width 16 | below −65 dB | −86.0 dB | `make numerics` |
 | Compression and beamforming bit-exact to the C model | bit-exact | bit-exact in every unit and top-level test | `make test` |
-| Full-size simulation rate | at least 40,000 core cycles per second | 25,380 core cycles per second | `make full-load` |
+| Full-size simulation rate | at least 40,000 core cycles per second | 27,172 core cycles per second | `make full-load` |
 
-The full-load run takes about 8 minutes, so CI runs the shorter tests of `make test` instead, among
+The full-load run takes about 8 minutes of simulation after a 7-minute build, so CI runs the shorter tests of `make test` instead, among
 them `dl_two_carriers` and `ul_two_carriers` at full size over 2 symbols.
 
 ## Known issues
 
-- The full-size run simulates 25,380 core cycles per second against the 40,000 it needs to fit CI,
+- The full-size run simulates 27,172 core cycles per second against the 40,000 it needs to fit CI,
   so the 40-slot targets are measured by `make full-load` outside CI.
 - Coverage, formal proofs, mutants, synthesis with timing and layout are not run in CI yet.
 - At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
