@@ -12,18 +12,139 @@ module gfh_ram_sp #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  // BEHAVIOURAL MODEL
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [WIDTH-1:0] rdata_r;
+  // Arrays above the flow's memory limit go to ASAP7 macros when GFH_ASAP7_MACROS is defined.
+`ifdef GFH_ASAP7_MACROS
+  localparam bit USE_MACROS = (DEPTH * WIDTH > 4096);
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) mem[i_addr] <= i_wdata;
-      else rdata_r <= mem[i_addr];
+  // MACRO SHAPES
+  localparam int unsigned NSHAPE = 3;
+  localparam int unsigned SHAPE_DEPTH[NSHAPE] = '{256, 256, 256};
+  localparam int unsigned SHAPE_WIDTH[NSHAPE] = '{256, 128, 64};
+  localparam int unsigned SHAPE_AREA[NSHAPE] = '{2793, 1404, 702};  // square micrometres
+
+  // Take the shape that needs the least macro area, then the one with fewer macros.
+  function automatic int unsigned pick_shape();
+    longint unsigned best_area = 0;
+    int unsigned best_count = 0;
+    int unsigned best = 0;
+    for (int unsigned s = 0; s < NSHAPE; s++) begin
+      int unsigned count;
+      longint unsigned area;
+      count = ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]) *
+          ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]);
+      area = longint'(count) * SHAPE_AREA[s];
+      if (s == 0 || area < best_area || (area == best_area && count < best_count)) begin
+        best_area  = area;
+        best_count = count;
+        best       = s;
+      end
     end
+    return best;
+  endfunction
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
+  // BEHAVIOURAL MODEL
+  if (!USE_MACROS) begin : g_model
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) mem[i_addr] <= i_wdata;
+        else rdata_r <= mem[i_addr];
+      end
+    end
+
+    assign o_rdata = rdata_r;
   end
 
-  assign o_rdata = rdata_r;
+`ifdef GFH_ASAP7_MACROS
+  // ASAP7 MACROS
+  if (USE_MACROS) begin : g_macro
+    localparam int unsigned SHAPE = pick_shape();
+    localparam int unsigned TILE_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int unsigned TILE_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned FULL_ADDR_W = TILE_ADDR_W + ROW_W;
+
+    logic [    FULL_ADDR_W-1:0] addr;
+    logic [    TILE_ADDR_W-1:0] tile_addr;
+    logic [          ROW_W-1:0] row;
+    logic [COLS*TILE_WIDTH-1:0] wdata;
+    logic [COLS*TILE_WIDTH-1:0] tile_rdata [ROWS];
+    logic                       read;
+    logic                       rd_valid_r;
+    logic [          ROW_W-1:0] rd_row_r;
+    logic [          WIDTH-1:0] rd_word;
+    logic [          WIDTH-1:0] hold_r;
+
+    // ADDRESS SPLIT
+    assign addr      = FULL_ADDR_W'(i_addr);
+    assign tile_addr = addr[TILE_ADDR_W-1:0];
+    assign row       = (ROWS > 1) ? addr[FULL_ADDR_W-1:TILE_ADDR_W] : '0;
+    assign wdata     = (COLS * TILE_WIDTH)'(i_wdata);
+    assign read      = i_en && !i_we;
+
+    // TILES
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic enable;
+      assign enable = i_en && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        logic [TILE_WIDTH-1:0] tile_wdata;
+        logic [TILE_WIDTH-1:0] tile_rd;
+        assign tile_wdata = wdata[c*TILE_WIDTH+:TILE_WIDTH];
+        assign tile_rdata[r][c*TILE_WIDTH+:TILE_WIDTH] = tile_rd;
+
+        if (SHAPE == 0) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (i_clk),
+              .ce_in  (enable),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rd)
+          );
+        end else if (SHAPE == 1) begin : g_256x128
+          fakeram_256x128 u_macro (
+              .clk    (i_clk),
+              .ce_in  (enable),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rd)
+          );
+        end else begin : g_256x64
+          fakeram_256x64 u_macro (
+              .clk    (i_clk),
+              .ce_in  (enable),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rd)
+          );
+        end
+      end
+    end
+
+    // READ DATA
+    // A macro output is only defined in the cycle after a read, so the word is held in flops
+    // until the next read, as the behavioural model holds it.
+    always_ff @(posedge i_clk) begin
+      rd_valid_r <= read;
+      if (read) rd_row_r <= row;
+      if (rd_valid_r) hold_r <= rd_word;
+    end
+
+    assign rd_word = tile_rdata[rd_row_r][WIDTH-1:0];
+    assign o_rdata = rd_valid_r ? rd_word : hold_r;
+  end
+`endif
 
   // ASSERTIONS
 `ifndef SYNTHESIS
