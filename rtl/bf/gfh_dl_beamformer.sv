@@ -14,17 +14,6 @@ module gfh_dl_beamformer
 );
 
   localparam int unsigned USER_W = RADIO_USER_W + 1;
-  localparam int unsigned ROUND_SHIFT = SAMPLE_W - 1;  // Q1.15
-  localparam logic signed [ACC_W-1:0] ROUND_BIAS = ACC_W'(1) <<< (ROUND_SHIFT - 1);
-
-  // Saturate (acc >>> 15) to a sample, the bias is already in acc
-  function automatic logic [SAMPLE_W-1:0] round_sat(input logic signed [ACC_W-1:0] acc);
-    logic [ACC_W-ROUND_SHIFT-SAMPLE_W:0] top;
-    top = acc[ACC_W-1:ROUND_SHIFT+SAMPLE_W-1];
-    if (&top || ~|top) round_sat = acc[ROUND_SHIFT+SAMPLE_W-1:ROUND_SHIFT];
-    else
-      round_sat = acc[ACC_W-1] ? {1'b1, {(SAMPLE_W - 1) {1'b0}}} : {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-  endfunction
 
   logic        [     NLAYER-1:0][       RE_W-1:0]           x_in_r;
   logic        [     NLAYER-1:0][RE_PER_BEAT-1:0][RE_W-1:0] w_in_r;
@@ -96,7 +85,7 @@ module gfh_dl_beamformer
   // ROUND AND SATURATE
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < RE_PER_BEAT; k++) begin
-      y_r[k] <= {round_sat(chain_im[NLAYER-1][k]), round_sat(chain_re[NLAYER-1][k])};
+      y_r[k] <= {round_sample(chain_im[NLAYER-1][k]), round_sample(chain_re[NLAYER-1][k])};
     end
   end
 

@@ -15,19 +15,8 @@ module gfh_ul_combiner
 );
 
   localparam int unsigned USER_W = RADIO_USER_W + 1;
-  localparam int unsigned ROUND_SHIFT = SAMPLE_W - 1;  // Q1.15
-  localparam logic signed [ACC_W-1:0] ROUND_BIAS = ACC_W'(1) <<< (ROUND_SHIFT - 1);
   localparam int unsigned CHAIN_LAT = 1 + RE_PER_BEAT - 1 + CMAC_LAT;  // input register, skew, cell
   localparam int unsigned BIAS_LAT = 1 + CMAC_LAT - 1;  // where stage 0 adds its partial sum
-
-  // Saturate (acc >>> 15) to a sample, the bias is already in acc
-  function automatic logic [SAMPLE_W-1:0] round_sat(input logic signed [ACC_W-1:0] acc);
-    logic [ACC_W-ROUND_SHIFT-SAMPLE_W:0] top;
-    top = acc[ACC_W-1:ROUND_SHIFT+SAMPLE_W-1];
-    if (&top || ~|top) round_sat = acc[ROUND_SHIFT+SAMPLE_W-1:ROUND_SHIFT];
-    else
-      round_sat = acc[ACC_W-1] ? {1'b1, {(SAMPLE_W - 1) {1'b0}}} : {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-  endfunction
 
   logic        [RE_PER_BEAT-1:0][  RE_W-1:0]           x_in_r;
   logic        [RE_PER_BEAT-1:0][NLAYER-1:0][RE_W-1:0] w_in_r;
@@ -125,7 +114,7 @@ module gfh_ul_combiner
   // ROUND AND SATURATE
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NLAYER; l++) begin
-      y_r[l] <= {round_sat(pair_im_r[l]), round_sat(pair_re_r[l])};
+      y_r[l] <= {round_sample(pair_im_r[l]), round_sample(pair_re_r[l])};
     end
   end
 

@@ -65,6 +65,8 @@ package gfh_pkg;
   localparam int unsigned JB_RING = 6;
   localparam int unsigned WEIGHT_ROW_W = NANT * RE_W;  // 256
   localparam int unsigned ACC_W = 36;  // beamformer and combiner partial sums
+  localparam int unsigned ROUND_SHIFT = SAMPLE_W - 1;  // Q1.15 products to samples
+  localparam logic signed [ACC_W-1:0] ROUND_BIAS = ACC_W'(1) <<< (ROUND_SHIFT - 1);
 
   // ETHERNET AND FRAMING
   localparam int unsigned MAC_W = 64;
@@ -143,6 +145,15 @@ package gfh_pkg;
       default: k = 9'd0;
     endcase
     prbs_per_packet = k;
+  endfunction
+
+  // Saturate (acc >>> 15) to a sample, with the rounding bias already in acc
+  function automatic logic [SAMPLE_W-1:0] round_sample(input logic signed [ACC_W-1:0] acc);
+    logic [ACC_W-ROUND_SHIFT-SAMPLE_W:0] top;
+    top = acc[ACC_W-1:ROUND_SHIFT+SAMPLE_W-1];
+    if (&top || ~|top) round_sample = acc[ROUND_SHIFT+SAMPLE_W-1:ROUND_SHIFT];
+    else
+      round_sample = acc[ACC_W-1] ? {1'b1, {(SAMPLE_W - 1) {1'b0}}} : {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   endfunction
 
   // TIME
