@@ -38,8 +38,8 @@ foreach port [all_outputs] {
 }
 
 # PORT DELAYS
-# The far end takes a fifth of the period at most, and no less than an ASAP7 flop's
-# fast-corner clock-to-output delay on inputs.
+# The far end takes a fifth of the period at most. Inputs change no earlier than 30 ps after the
+# edge, less than the fast-corner clock-to-output delay of the ASAP7 flops.
 set io_fraction 0.2
 set input_min 30
 set output_min 0
