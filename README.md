@@ -63,6 +63,8 @@ Test command: `make lint elab test`
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, the top-level tests of `dv/tb/tests.list`, the register header check, the C model self-check and the numerical target |
 | `make numerics` | the numerical-accuracy target alone |
+| `make full-load` | the 40-slot run of both carriers and directions, outside CI |
+| `make synth` | unit-by-unit ASAP7 synthesis and timing with the OpenROAD flow, outside CI, results in `doc/synthesis.rst` |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang and Python 3 with NumPy. `.ci/run`
 installs the Debian packages it needs and runs the test command.
@@ -86,7 +88,13 @@ them `dl_two_carriers` and `ul_two_carriers` at full size over 2 symbols.
 
 - The full-size run simulates 27,172 core cycles per second against the 40,000 it needs to fit CI,
   so the 40-slot targets are measured by `make full-load` outside CI.
-- Coverage, formal proofs, mutants, synthesis with timing and layout are not run in CI yet.
+- Coverage, formal proofs, mutants and layout are not built yet.
+- `make synth` has timed 7 of the 13 units on the current RTL, all with positive setup slack. The
+  beamformer and combiner failed setup by up to 248 ps before their operands were registered, and the
+  registered version, play-out, UL capture, transmit scheduler and egress are not yet timed on the
+  current RTL.
+- The two RAM wrappers repeat the same macro-shape selection under `GFH_ASAP7_MACROS`, which could
+  move into one shared function.
 - At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
   core cycles before the reset was seen, is counted in `TX_FRAMES` although the MAC may not have
   received it whole. Only the counter is affected.
