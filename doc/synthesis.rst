@@ -144,9 +144,10 @@ the RTL.
 Results
 -------
 
-The table gives the last complete ``make synth`` run of each unit on the current RTL. Six units had
-not finished that run: ``gfh_dl_beamformer``, ``gfh_ul_combiner``, ``gfh_playout``, ``gfh_ul_capture``,
-``gfh_tx_sched`` and ``gfh_egress``.
+The figures below are from ``make synth`` on the current RTL, where a complete run of the 13 units
+takes 58 minutes on two cores. Setup is at WC and hold at BC. A slack is the worst over the unit in
+picoseconds, and the hold column gives the MAC clock in parentheses where a unit has one. Cells are the mapped Yosys count,
+macros included, before the fan-out buffers.
 
 .. list-table::
    :header-rows: 1
@@ -154,62 +155,161 @@ not finished that run: ``gfh_dl_beamformer``, ``gfh_ul_combiner``, ``gfh_playout
    * - Unit
      - Cells
      - Macros
-     - Setup WC core
-     - Setup WC MAC
-     - Hold BC core
+     - Setup slack, core
+     - Setup slack, MAC
+     - Failing setup endpoints
+     - Hold slack
+     - Failing hold endpoints
    * - ``gfh_time_base``
      - 6,230
      - 0
-     - +707.7
-     - 
-     - +33.2
+     - 707.7
+     -
+     - 0
+     - 33.2
+     - 0
    * - ``gfh_csr``
      - 52,738
      - 0
-     - +568.8
-     - 
-     - +35.7
+     - 568.8
+     -
+     - 0
+     - 35.7
+     - 0
    * - ``gfh_ingress``
      - 24,432
      - 6
-     - +530.7
-     - +1,548.4
-     - −6.6 (62 endpoints)
+     - 530.7
+     - 1,548.4
+     - 0
+     - −6.6 (MAC 23.7)
+     - 62
    * - ``gfh_bfp_decomp``
      - 12,621
      - 0
-     - +735.3
-     - 
-     - +40.4
-   * - ``gfh_sect_table`` (UL)
+     - 735.3
+     -
+     - 0
+     - 40.4
+     - 0
+   * - ``gfh_sect_table`` (UL = 1)
      - 122,762
      - 272
-     - +490.6
-     - 
-     - +10.4
+     - 490.6
+     -
+     - 0
+     - 10.4
+     - 0
    * - ``gfh_dl_jb``
      - 150,102
      - 160
-     - +405.7
-     - 
-     - +22.1
+     - 405.7
+     -
+     - 0
+     - 22.1
+     - 0
    * - ``gfh_weight_store``
      - 54,280
      - 16
-     - +588.2
-     - 
-     - +24.5
+     - 588.2
+     -
+     - 0
+     - 24.5
+     - 0
+   * - ``gfh_dl_beamformer``
+     - 125,391
+     - 0
+     - −31.7
+     -
+     - 3
+     - 23.7
+     - 0
+   * - ``gfh_ul_combiner``
+     - 127,580
+     - 0
+     - −15.4
+     -
+     - 3
+     - 23.7
+     - 0
+   * - ``gfh_playout``
+     - 21,661
+     - 6
+     - 468.1
+     -
+     - 0
+     - −6.6
+     - 274
+   * - ``gfh_ul_capture``
+     - 106,673
+     - 112
+     - 474.6
+     -
+     - 0
+     - 15.4
+     - 0
+   * - ``gfh_tx_sched``
+     - 27,711
+     - 16
+     - 214.7
+     -
+     - 0
+     - 9.4
+     - 0
+   * - ``gfh_egress``
+     - 25,632
+     - 4
+     - 246.1
+     - 1,701.3
+     - 0
+     - 22.1 (MAC 36.0)
+     - 0
 
-Cells are the mapped Yosys count, macros included, before buffering. A slack is the worst over the
-unit, in picoseconds, and the failing count is the number of endpoints with negative slack.
+The units as run add up to 857,813 cells, and the second weight store and the downlink section table
+come on top.
 
-An earlier ``make synth`` run, before the beamformer and combiner registered their operands, failed
-setup in both: −220.7 ps over 176 endpoints in ``gfh_dl_beamformer`` and −247.9 ps over 169 in
-``gfh_ul_combiner``. The worst path ran from the sample input through the fan-out to four cells into
-the first partial-product register. Both units now register the operands before the multipliers, one
-more cycle of latency, and that change has not been timed yet. The same earlier run gave +468.1 ps
-setup for ``gfh_playout`` (hold −6.6 ps at 274 endpoints) and +214.7 ps for ``gfh_tx_sched``. The
-small negative hold slacks are taken before clock-tree synthesis and hold repair.
+Setup fails in the beamformer and the combiner, by at most 32 ps over three endpoints each. Each path
+starts at a sample bit in the input skew line and ends in a partial product of a ``gfh_cmac``. The
+flop takes 99 ps, the buffer tree to the 16 partial multipliers that use the bit takes about 100 ps,
+and the 16 × 8 partial multiply takes the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Start point
+     - End point
+     - Slack (ps)
+   * - ``gfh_dl_beamformer``
+     - ``g_skew[1].g_delay.x_line_r[0][19]``
+     - ``g_stage[1].g_lane[3].u_cmac.partial_hi_r[3][22]``
+     - −31.7
+   * - ``gfh_dl_beamformer``
+     - ``g_skew[2].g_delay.x_line_r[0][53]``
+     - ``g_stage[2].g_lane[0].u_cmac.partial_hi_r[1][23]``
+     - −16.6
+   * - ``gfh_dl_beamformer``
+     - ``g_skew[2].g_delay.x_line_r[0][53]``
+     - ``g_stage[2].g_lane[0].u_cmac.partial_hi_r[1][22]``
+     - −3.5
+   * - ``gfh_ul_combiner``
+     - ``g_skew[2].g_delay.x_line_r[0][34]``
+     - ``g_stage[2].g_layer[2].u_cmac.partial_lo_r[0][23]``
+     - −15.4
+   * - ``gfh_ul_combiner``
+     - ``g_skew[3].g_delay.x_line_r[0][83]``
+     - ``g_stage[3].g_layer[3].u_cmac.partial_hi_r[1][23]``
+     - −15.3
+   * - ``gfh_ul_combiner``
+     - ``g_skew[3].g_delay.x_line_r[0][83]``
+     - ``g_stage[3].g_layer[0].u_cmac.partial_hi_r[3][22]``
+     - −6.7
+
+Every other unit meets setup with at least 214 ps to spare. The hold failures are all input ports
+that write a register file directly: ``i_tb`` into the ingress side FIFO, and ``i_bf_y`` and
+``i_bf_user`` into the play-out FIFO. The port arrives at 43 ps against the macro's 50 ps hold. In the
+design these ports are driven by flops, which take 44 ps at the fast corner, and the layout's hold
+repair covers what is left.
 
 Limits
 ------
