@@ -146,8 +146,8 @@ Results
 
 The figures below are from ``make synth`` on the current RTL, where a complete run of the 13 units
 takes 58 minutes on two cores. Setup is at WC and hold at BC. A slack is the worst over the unit in
-picoseconds, and the hold column gives the MAC clock in parentheses where a unit has one. Cells are the mapped Yosys count,
-macros included, before the fan-out buffers.
+picoseconds, and the hold column gives the MAC clock in parentheses where a unit has one. Cells are
+the mapped Yosys count, macros included, before the fan-out buffers.
 
 .. list-table::
    :header-rows: 1

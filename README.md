@@ -89,10 +89,10 @@ them `dl_two_carriers` and `ul_two_carriers` at full size over 2 symbols.
 - The full-size run simulates 27,172 core cycles per second against the 40,000 it needs to fit CI,
   so the 40-slot targets are measured by `make full-load` outside CI.
 - Coverage, formal proofs, mutants and layout are not built yet.
-- `make synth` has timed 7 of the 13 units on the current RTL, all with positive setup slack. The
-  beamformer and combiner failed setup by up to 248 ps before their operands were registered, and the
-  registered version, play-out, UL capture, transmit scheduler and egress are not yet timed on the
-  current RTL.
+- `make synth` times all 13 units before placement. The beamformer and combiner still fail setup at
+  the slow corner by 31.7 ps and 15.4 ps on 3 endpoints each, from a skew register through the
+  fan-out to 16 partial multipliers. Input-port hold fails by 6.6 ps in the ingress and play-out
+  runs, before hold repair. Figures are in `doc/synthesis.rst`.
 - The two RAM wrappers repeat the same macro-shape selection under `GFH_ASAP7_MACROS`, which could
   move into one shared function.
 - At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
