@@ -274,8 +274,8 @@ PCLK is the core clock. Every access takes at least one wait state, so ``PREADY`
 cycle of the access phase. Register reads return data registered in the cycle ``PREADY`` is high. Weight
 accesses wait for a free cycle of the weight store and can take tens of cycles. ``PSLVERR`` is set with
 ``PREADY`` for an unmapped or misaligned address, a write whose ``PSTRB`` is not all ones, a write to a
-read-only register, a commit target of 5,120 or more, and a weight write or commit while a commit of
-that direction is pending. An access with ``PSLVERR`` changes nothing. A rejected configuration write
+read-only register, a commit target of 5,120 or more, a weight write or commit while a commit of
+that direction is pending, and a ``CAR_CFG`` write to a carrier whose previous change is pending. An access with ``PSLVERR`` changes nothing. A rejected configuration write
 ends without ``PSLVERR``, and its reason is in ``STATUS``. ``PPROT`` is ignored.
 
 Framing
@@ -656,8 +656,10 @@ Configuration changes
 A ``CAR_CFG`` write made while the time base is in slot s_w applies to the messages, play-out and
 capture of slots s_w + 2 and later. Earlier slots keep the previous value, so frames and captured PRBs
 already in flight keep their width, and each uplink packet carries the width its PRBs were captured
-with. Before the block locks, a ``CAR_CFG`` write applies at once. The other registers apply as soon as
-their group is written.
+with. The change is pending until the time base has passed slot s_w + 2, and ``STATUS`` shows it per
+carrier. A second ``CAR_CFG`` write to that carrier while its change is pending ends with ``PSLVERR``
+and changes nothing (reason ``CAR_PENDING``). Before the block locks, a ``CAR_CFG`` write applies at
+once and is never pending. The other registers apply as soon as their group is written.
 
 Time steps
 ----------
@@ -701,7 +703,8 @@ Where requests meet
    * - ``CAR_CFG`` write while earlier slots still use the old value
      - slots before s_w + 2 keep the old value
    * - ``CAR_CFG`` write to a carrier whose previous change has not yet taken effect
-     - the access waits with ``PREADY`` low, up to about 3 slots, until the previous change applies
+     - ``PSLVERR`` in the normal wait states, nothing changes but ``STATUS.REASON`` (14) and
+       ``IRQ_STATUS.CAR_PENDING``
    * - PPS at the frame-ID wrap
      - not a time step
 

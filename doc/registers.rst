@@ -40,7 +40,7 @@ cycle in which ``PREADY`` is high, so an access that follows sees it.
    * - window or rate word that is not a commit word
      - 9
    * - ``CAR_CFG``, ``SHAPER_BUCKET`` or ``ETH_SA_HI`` write
-     - at most 27, after any carrier wait
+     - at most 27
    * - ``WIN_DL_PLAYOUT`` or ``WIN_UL_GUARD`` write
      - at most 30
    * - weight read or write
@@ -64,6 +64,8 @@ last column says so.
      - none
    * - weight write, or commit write, while that direction's commit is pending
      - ``STATUS.REASON`` = 13, ``IRQ_STATUS.COMMIT_ERR`` set
+   * - ``CAR_CFG`` write to a carrier whose previous change is pending
+     - ``STATUS.REASON`` = 14, ``IRQ_STATUS.CAR_PENDING`` set
 
 A configuration write that fails its check ends without ``PSLVERR``. Its outcome is in ``STATUS``.
 ``PSTRB`` is ignored on reads and ``PPROT`` is ignored.
@@ -367,8 +369,8 @@ When several rules fail, the lowest code is reported.
      - ``DL_LOAD``
      - load > 1,500,000 (96% of 25 Gb/s over 0.5 ms)
    * - 4
-     - ``UL_LOAD``
-     - never reported, see below
+     - 
+     - not used, see below
    * - 5
      - ``DL_OPEN``
      - open_dl > 128,448, which is 6 × 21,920 + 3,072 − 6,144 (six short symbols and the 5 us
@@ -398,10 +400,13 @@ When several rules fail, the lowest code is reported.
    * - 13
      - ``COMMIT_PENDING``
      - not a configuration reason, see "Error responses"
+   * - 14
+     - ``CAR_PENDING``
+     - not a configuration reason, see "Error responses" and "Carrier changes"
 
 Uplink packets carry the carrier's width like downlink ones, so the UL slot load has the same formula
-and value as the DL load. ``DL_LOAD`` is checked first, so ``UL_LOAD`` is never the lowest failing
-code. A rate_mbps above 65,535 is treated as 65,535, which fails ``RATE_HIGH`` as any value above
+and value as the DL load. The block therefore has no separate uplink load check, and code 4 is
+not used. A rate_mbps above 65,535 is treated as 65,535, which fails ``RATE_HIGH`` as any value above
 25,000 does.
 
 The 4,915 cycles of ``DL_LATENCY`` are the drain of a full 16 KB ingress store at 8 bytes per cycle
@@ -438,10 +443,11 @@ Carrier changes
 An accepted ``CAR_CFG`` write in time-base slot s_w, taken in the cycle in which ``PREADY`` is high,
 applies to slots s_w + 2 (modulo 5,120) and later. Earlier slots keep the previous value. The change is
 pending until the time base has passed slot s_w + 2, which is at the slot boundary into s_w + 3 or at a
-time step that moves past it. A ``CAR_CFG`` write to a carrier whose previous change is still pending
-waits, with ``PREADY`` low, until that change is no longer pending, and is checked after the wait. The
-wait can last up to three slots. Before the block locks, a ``CAR_CFG`` write applies at once and is
-never pending.
+time step that moves past it. ``STATUS.CAR_PENDING`` shows the pending state
+of each carrier. A ``CAR_CFG`` write to a carrier whose previous change is still pending is refused
+with ``PSLVERR`` in its normal wait states, is not checked, and changes nothing except ``STATUS.REASON``
+(14) and ``IRQ_STATUS.CAR_PENDING``. Firmware polls ``STATUS`` and writes again once the bit is clear.
+Before the block locks, a ``CAR_CFG`` write applies at once and is never pending.
 
 Beam weights
 ------------
@@ -483,8 +489,8 @@ Status and interrupts
      - Meaning
    * - 7:0
      - reason
-     - code of the last checked configuration write (0 if accepted) or 13 after a refused weight
-       access or commit
+     - code of the last checked configuration write (0 if accepted), 13 after a refused weight
+       access or commit, or 14 after a refused ``CAR_CFG`` write
    * - 8
      - locked
      - the time base has locked to PPS
@@ -494,6 +500,9 @@ Status and interrupts
    * - 10
      - ul_pending
      - a UL beam commit is pending
+   * - 12:11
+     - car_pending
+     - bit 11 + c: a ``CAR_CFG`` change of carrier c is pending
 
 ``IRQ_STATUS`` bits are sticky. They are set by the events below and cleared by writing 1. An event in
 the same cycle as the clearing write leaves the bit set. ``IRQ_ENABLE`` has the same layout and resets
@@ -535,6 +544,9 @@ to 0. ``o_irq`` is high one cycle after a bit is set in both registers.
    * - 9
      - ``SECT_REJECT``
      - a C-plane section is rejected
+   * - 10
+     - ``CAR_PENDING``
+     - a ``CAR_CFG`` write is refused because that carrier's change is pending
 
 Time
 ----

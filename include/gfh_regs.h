@@ -74,6 +74,7 @@
 #define GFH_STATUS_LOCKED_BIT   8u
 #define GFH_STATUS_DL_PENDING_BIT 9u
 #define GFH_STATUS_UL_PENDING_BIT 10u
+#define GFH_STATUS_CAR_PENDING_LSB 11u
 
 /* BEAM_COMMIT and UL_BEAM_COMMIT */
 #define GFH_COMMIT_SLOT_LSB    0u
@@ -108,7 +109,6 @@
 #define GFH_RSN_RANGE          1u
 #define GFH_RSN_ANTENNAS       2u
 #define GFH_RSN_DL_LOAD        3u
-#define GFH_RSN_UL_LOAD        4u
 #define GFH_RSN_DL_OPEN        5u
 #define GFH_RSN_DL_LATENCY     6u
 #define GFH_RSN_DL_PLAYOUT     7u
@@ -118,6 +118,7 @@
 #define GFH_RSN_RATE_HIGH      11u
 #define GFH_RSN_UL_OPEN        12u
 #define GFH_RSN_COMMIT_PENDING 13u
+#define GFH_RSN_CAR_PENDING    14u
 
 /* IRQ_STATUS and IRQ_ENABLE bit numbers */
 #define GFH_IRQ_CFG_REJECT     0u
@@ -130,7 +131,8 @@
 #define GFH_IRQ_ING_DROP       7u
 #define GFH_IRQ_TX_DROP        8u
 #define GFH_IRQ_SECT_REJECT    9u
-#define GFH_IRQ_COUNT          10u
+#define GFH_IRQ_CAR_PENDING    10u
+#define GFH_IRQ_COUNT          11u
 
 /* Counter indices, read at GFH_A_COUNTER(index) */
 #define GFH_NCNT               128u

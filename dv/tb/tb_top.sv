@@ -190,6 +190,9 @@ module tb_top;
   gfh_tb_tests_ul u_tests_ul ();
   gfh_tb_tests_reset u_tests_reset ();
   gfh_tb_tests_load u_tests_load ();
+  gfh_tb_tests_csr u_tests_csr ();
+  gfh_tb_tests_sect u_tests_sect ();
+  gfh_tb_tests_small u_tests_small ();
 
   // CORE RESET
   initial begin
@@ -262,6 +265,9 @@ module tb_top;
       "csr_apb_after_reset": u_tests_time.csr_apb_after_reset();
       "csr_apb_errors": u_tests_time.csr_apb_errors();
       "csr_commit_pending": u_tests_time.csr_commit_pending();
+      "csr_car_pending": u_tests_csr.csr_car_pending();
+      "csr_access_bound": u_tests_csr.csr_access_bound();
+      "csr_random": u_tests_csr.csr_random();
       // downlink
       "dl_basic": u_tests_dl.dl_basic();
       "dl_uplane_first": u_tests_dl.dl_uplane_first();
@@ -285,6 +291,9 @@ module tb_top;
       "dl_width_change": u_tests_dl.dl_width_change();
       "dl_step_forward": u_tests_dl.dl_step_forward();
       "dl_step_backward": u_tests_dl.dl_step_backward();
+      "dl_sect_reject": u_tests_sect.dl_sect_reject();
+      "dl_commit_race": u_tests_sect.dl_commit_race();
+      "dl_small_frames": u_tests_small.dl_small_frames();
       // uplink
       "ul_basic": u_tests_ul.ul_basic();
       "ul_commit_first_symbol": u_tests_ul.ul_commit_first_symbol();
@@ -298,6 +307,9 @@ module tb_top;
       "ul_window_drop": u_tests_ul.ul_window_drop();
       "ul_mac_stall": u_tests_ul.ul_mac_stall();
       "ul_step_backward": u_tests_ul.ul_step_backward();
+      "ul_sect_reject": u_tests_sect.ul_sect_reject();
+      "ul_commit_race": u_tests_sect.ul_commit_race();
+      "ul_small_frames": u_tests_small.ul_small_frames();
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();

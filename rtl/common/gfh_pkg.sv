@@ -378,7 +378,6 @@ package gfh_pkg;
     RSN_RANGE = 8'd1,  // a field outside its range
     RSN_ANTENNAS = 8'd2,  // ant other than 8
     RSN_DL_LOAD = 8'd3,
-    RSN_UL_LOAD = 8'd4,
     RSN_DL_OPEN = 8'd5,  // open past the ring
     RSN_DL_LATENCY = 8'd6,  // close - playout below the ingress latency
     RSN_DL_PLAYOUT = 8'd7,  // playout - 5 us below both carriers' beats
@@ -387,7 +386,8 @@ package gfh_pkg;
     RSN_RATE_LOW = 8'd10,  // shaper below the UL load
     RSN_RATE_HIGH = 8'd11,  // shaper above the port
     RSN_UL_OPEN = 8'd12,  // UL C-plane window past the section table
-    RSN_COMMIT_PENDING = 8'd13  // weight write or commit while a commit is pending
+    RSN_COMMIT_PENDING = 8'd13,  // weight write or commit while a commit is pending
+    RSN_CAR_PENDING = 8'd14  // CAR_CFG write while that carrier's change is pending
   } reason_e;
 
   // IRQ BITS
@@ -401,7 +401,8 @@ package gfh_pkg;
   localparam int unsigned IRQ_ING_DROP = 7;
   localparam int unsigned IRQ_TX_DROP = 8;
   localparam int unsigned IRQ_SECT_REJECT = 9;
-  localparam int unsigned IRQ_W = 10;
+  localparam int unsigned IRQ_CAR_PENDING = 10;
+  localparam int unsigned IRQ_W = 11;
 
   // COUNTERS
   localparam int unsigned CNT_INC_W = 9;  // largest increment in one cycle is 511
@@ -482,6 +483,7 @@ package gfh_pkg;
   localparam int unsigned STATUS_LOCKED_BIT = 8;
   localparam int unsigned STATUS_DL_PENDING_BIT = 9;
   localparam int unsigned STATUS_UL_PENDING_BIT = 10;
+  localparam int unsigned STATUS_CAR_PENDING_LSB = 11;  // one bit per carrier
   localparam int unsigned COMMIT_SLOT_LSB = 0;  // BEAM_COMMIT, UL_BEAM_COMMIT
   localparam int unsigned COMMIT_PENDING_BIT = 31;
   localparam int unsigned TIME_POS_SYM_LSB = 0;  // TIME_POS
