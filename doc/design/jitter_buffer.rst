@@ -65,10 +65,16 @@ Order Test                                                           Outcome
 1     time base not locked, or arrival before ``air(m) - dl_open``   ``CD_EARLY``
 2     arrival after ``air(m) - dl_close`` (after ``air(m)`` too)     ``CD_LATE``
 3     no head yet, or ``sym_sub(m, head)`` above 5                   ``CD_EARLY``
-4     ring slot tagged with another symbol                           ``CD_EARLY``
-5     valid bit of the PRB set, or the PRB still in its FIFO         ``CD_DUPLICATE``
-6     none of the above                                              accepted
+4     valid bit of the PRB set, or the PRB still in its FIFO         ``CD_DUPLICATE``
+5     none of the above                                              accepted
 ===== ============================================================== ================
+
+The specification also names a ring slot still held by another symbol, after an underrun for
+example, as an early case. It cannot occur, so the decision has no test for it and the assertion
+``a_slot_not_held`` checks it instead. A slot's tag is set only by a PRB of the symbol the slot
+serves, and a release or rebase that changes that symbol clears the tag or keeps it only when it
+still matches. A symbol that completes late holds the head, so the symbol six ahead fails test 3.
+A time step empties every slot that no longer maps to the new head.
 
 The window uses ``cfg.dl_open`` and ``cfg.dl_close``, and a lead equal to either bound is
 inside. Accepted words enter the FIFO of their stream's bank. A bank writes one word a cycle
@@ -118,7 +124,7 @@ Hazards
 - A duplicate can reach the decision stage while the first copy is still in the FIFO, or in the
   cycle between its last write and its valid bit. Every FIFO compares its entries with the PRB in
   the decision stage, so does the register that holds the PRB written last, and either match
-  counts as test 5.
+  counts as test 4.
 - The valid bits for the decision stage are read one cycle ahead, for all six slots, through a
   one-hot PRB select registered with the word. Bits set and slots cleared at the edge in between
   are forwarded, so the decision always sees the current bitmap.

@@ -173,10 +173,11 @@ module gfh_dl_jb
   end
 
   // DECISION
+  // A slot is tagged only by its own symbol and loses the tag whenever the symbol it serves
+  // changes, so a symbol in the ring never finds its slot held by another. A late symbol keeps
+  // the head, and the symbol six ahead fails the ring test instead.
   logic [JB_RING-1:0] slot_hit;
-  logic [JB_RING-1:0] slot_foreign;
   logic               in_ring;
-  logic               occupied;
   logic [ RING_W-1:0] hit_pos;
   logic               pending;
   logic               duplicate;
@@ -191,7 +192,6 @@ module gfh_dl_jb
     hit_pos = '0;
     for (int r = 0; r < JB_RING; r++) begin
       slot_hit[r] = head_valid_r && (ring_sym_r[r] == q_word_r.sym_idx);
-      slot_foreign[r] = tag_valid_r[r] && (tag_r[r] != q_word_r.sym_idx);
       bits_now[r] = (q_bits_r[r] && !fwd_clear_r[r]) || (fwd_set_r[q_word_r.stream] &&
           (fwd_set_pos_r[q_word_r.stream] == RING_W'(r)) &&
           (fwd_set_prb_r[q_word_r.stream] == q_word_r.prb));
@@ -200,7 +200,6 @@ module gfh_dl_jb
   end
 
   assign in_ring = |slot_hit;
-  assign occupied = |(slot_hit & slot_foreign);
   assign pending = done_r[q_word_r.stream] && (done_sym_r[q_word_r.stream] == q_word_r.sym_idx) &&
       (done_prb_r[q_word_r.stream] == q_word_r.prb);
   assign duplicate = (|(slot_hit & bits_now)) || bank_probe_hit[q_word_r.stream] || pending;
@@ -213,7 +212,7 @@ module gfh_dl_jb
     rej_duplicate = 1'b0;
     if (q_early_r) rej_early = 1'b1;
     else if (q_late_r) rej_late = 1'b1;
-    else if (!in_ring || occupied) rej_early = 1'b1;
+    else if (!in_ring) rej_early = 1'b1;
     else if (duplicate) rej_duplicate = 1'b1;
   end
 
@@ -561,9 +560,17 @@ module gfh_dl_jb
   a_no_valid_untagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (untagged_bits() == '0))
   else $error("gfh_dl_jb: valid bits in a slot without a tag");
+  a_slot_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_valid_r |-> ((slot_hit & tag_valid_r &
+      ~tags_of_word()) == '0))
+  else $error("gfh_dl_jb: symbol %0d finds its ring slot held by another", q_word_r.sym_idx);
 
   function automatic logic [JB_RING-1:0] ring_matches_tag();
     for (int r = 0; r < JB_RING; r++) ring_matches_tag[r] = (ring_sym_r[r] == tag_r[r]);
+  endfunction
+
+  function automatic logic [JB_RING-1:0] tags_of_word();
+    for (int r = 0; r < JB_RING; r++) tags_of_word[r] = (tag_r[r] == q_word_r.sym_idx);
   endfunction
 
   function automatic logic [JB_RING-1:0] untagged_bits();

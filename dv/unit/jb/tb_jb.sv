@@ -579,7 +579,7 @@ module tb_jb;
     traffic(jobs, 20, 25);
     quiesce_and_check("first fill");
 
-    // symbol head + 6 still finds its ring slot held
+    // symbol head + 6 is outside the ring while the head holds its slot
     for (int i = 0; i < 30; i++)
     send_prb(make_job(
              $urandom_range(
