@@ -35,16 +35,22 @@ cycle in which ``PREADY`` is high, so an access that follows sees it.
      - Cycles
    * - register or counter read, write of a word that is not checked or converted
      - 3
+   * - any access that ends with ``PSLVERR``
+     - 3
    * - ``TIME_POS`` read
      - 7
    * - window or rate word that is not a commit word
      - 9
    * - ``CAR_CFG``, ``SHAPER_BUCKET`` or ``ETH_SA_HI`` write
-     - at most 27
+     - at most 26
    * - ``WIN_DL_PLAYOUT`` or ``WIN_UL_GUARD`` write
      - at most 30
    * - weight read or write
-     - 4 or more, until the weight store acknowledges
+     - 6 to 13
+
+``PREADY`` is therefore low for at most 29 cycles in any access. A weight access waits only while
+play-out or capture reads its weight store, and those reads take at most 4 consecutive cycles in
+every 24 (one PRB), so an access meets at most one such burst.
 
 ``PSLVERR`` is set with ``PREADY`` in these cases, and the access then changes nothing except where the
 last column says so.
@@ -443,11 +449,15 @@ Carrier changes
 An accepted ``CAR_CFG`` write in time-base slot s_w, taken in the cycle in which ``PREADY`` is high,
 applies to slots s_w + 2 (modulo 5,120) and later. Earlier slots keep the previous value. The change is
 pending until the time base has passed slot s_w + 2, which is at the slot boundary into s_w + 3 or at a
-time step that moves past it. ``STATUS.CAR_PENDING`` shows the pending state
-of each carrier. A ``CAR_CFG`` write to a carrier whose previous change is still pending is refused
-with ``PSLVERR`` in its normal wait states, is not checked, and changes nothing except ``STATUS.REASON``
-(14) and ``IRQ_STATUS.CAR_PENDING``. Firmware polls ``STATUS`` and writes again once the bit is clear.
-Before the block locks, a ``CAR_CFG`` write applies at once and is never pending.
+time step that moves past it. ``STATUS.CAR_PENDING`` shows the pending state of each carrier, and the
+bit clears one cycle after the time base leaves slot s_w + 2.
+
+A ``CAR_CFG`` write to a carrier whose previous change is still pending is refused with ``PSLVERR`` in
+3 cycles, is not checked, and changes nothing except ``STATUS.REASON`` (14) and
+``IRQ_STATUS.CAR_PENDING``. Firmware polls ``STATUS`` and writes again once the bit is clear. A
+``STATUS`` read and a ``CAR_CFG`` write both take the pending state in the second cycle of their access
+phase, so a write that follows a read showing the bit clear is not refused. Before the block locks, a
+``CAR_CFG`` write applies at once and is never pending.
 
 Beam weights
 ------------

@@ -151,6 +151,19 @@ configuration group is applied and a commit request pulses.
   assertion checks. The next access is decoded three cycles after the pulse at the earliest, so a
   second commit cannot slip in before the pending flag rises.
 - ``o_irq`` is registered from ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+- A ``CAR_CFG`` write to a carrier whose change is pending is refused in the decode cycle. It ends
+  with ``PSLVERR`` in the third cycle like every other error, sets reason 14 and
+  ``IRQ_STATUS.CAR_PENDING``, and never reaches the configuration store. ``STATUS`` bits 12:11 read
+  the ``pending`` flags of the carrier schedule.
+
+Nothing in the CSR waits on the time base, so the only variable waits are the configuration check
+and the weight store. Each weight store serves APB in the cycles its consumer (play-out for DL,
+capture for UL) leaves free. A consumer reads at most four rows in a row, one per layer, and then
+leaves the port free for at least 20 cycles, because it handles at most one PRB per 24 cycles. A
+weight write to a written entry needs a lookup, a read, a merge cycle and a write, 9 cycles in all
+when unhindered. These steps span less than 20 cycles, so they meet at most one burst, and the write
+takes 13 cycles at worst. The longest access is a window commit word at 30 cycles.
+Assertions in ``gfh_csr`` check both bounds (29 and 12 cycles with ``PREADY`` low).
 
 Configuration store
 ~~~~~~~~~~~~~~~~~~~
@@ -164,8 +177,10 @@ from the active registers.
 
 A ``CAR_CFG`` change made while locked sets ``old_cfg`` to the previous ``new_cfg``, ``eff_slot`` to the
 current slot + 2 and ``pending``. Pending clears once ``slot_sub(tb.slot, eff_slot)`` is between 1 and
-2,559. A second change to the same carrier waits until then, because ``car_cfg_sched_t`` can only hold
-two configurations. Without the wait, slot s_w + 1 would lose the configuration it was promised.
+2,559. A second change to the same carrier before then is refused by ``gfh_csr``, because
+``car_cfg_sched_t`` can only hold two configurations. Accepting it would take from slot s_w + 1 the
+configuration it was promised. An assertion in ``gfh_csr_cfg`` checks that no accepted change meets a
+pending one.
 
 Check sequence
 ~~~~~~~~~~~~~~
@@ -202,5 +217,7 @@ remove them.
 ``include/gfh_regs.h`` against ``gfh_pkg`` and the CSR after reset. The time base and CSR have no
 testbench of their own. The top-level tests ``time_lock``, ``time_wrap_pps`` and ``time_step`` check
 lock, strobes, the frame-ID wrap and time steps, and the ``csr_*`` tests check reset values,
-configuration rejects, bring-up, APB errors, access right after reset and pending commits. Synthesis
-with timing (``make synth``) has not been run for these modules.
+configuration rejects, bring-up, APB errors, access right after reset and pending commits.
+``csr_car_pending``, ``csr_access_bound`` and ``csr_random`` cover the refused carrier write and the
+access lengths. ``make synth`` times ``gfh_time_base`` and ``gfh_csr`` (figures in the synthesis note).
+Those figures predate the carrier refusal and have not been rerun since.

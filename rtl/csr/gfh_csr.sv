@@ -66,6 +66,8 @@ module gfh_csr
 
   localparam int unsigned WORD_ADDR_W = 14;  // byte address bits 15:2
   localparam int unsigned CFG_WORD_W = 5;  // byte address bits 6:2
+  localparam logic [CFG_WORD_W-1:0] W_CAR0 = A_CAR_CFG0[6:2];
+  localparam logic [CFG_WORD_W-1:0] W_CAR1 = A_CAR_CFG1[6:2];
   localparam int unsigned CNT_IDX_W = $clog2(NCNT);
   localparam logic [63:0] FRAME_MULT = 64'd3277;  // ceil(2^16 / 20), exact below 5,120
   localparam int unsigned FRAME_SHIFT = 16;
@@ -105,6 +107,7 @@ module gfh_csr
   logic [31:0] wdata_r;
   logic error_r;
   logic commit_error_r;
+  logic car_error_r;
   logic [31:0] prdata_r;
   logic access;
   logic done_write;
@@ -141,16 +144,24 @@ module gfh_csr
   logic [31:0] weight_rdata;
   logic [31:0] read_word;
   logic bad_target;
+  car_cfg_sched_t [NCARRIER-1:0] car_sched;
+  logic car_refused;
 
-  assign weight_ack   = (reg_r == R_BEAM_UL) ? i_uws_ack : i_dws_ack;
+  assign weight_ack = (reg_r == R_BEAM_UL) ? i_uws_ack : i_dws_ack;
   assign weight_rdata = (reg_r == R_BEAM_UL) ? i_uws_rdata : i_dws_rdata;
-  assign bad_target   = wdata_r[SLOT_W-1:0] >= SLOT_W'(SLOT_PER_PERIOD);
+  assign bad_target = wdata_r[SLOT_W-1:0] >= SLOT_W'(SLOT_PER_PERIOD);
+
+  // A carrier write while its previous change is pending is refused without a check, because the
+  // carrier schedule holds only the old and the new configuration.
+  assign car_refused = (word_addr_r[CFG_WORD_W-1:0] == W_CAR0 && car_sched[0].pending) ||
+      (word_addr_r[CFG_WORD_W-1:0] == W_CAR1 && car_sched[1].pending);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       error_r <= 1'b0;
       commit_error_r <= 1'b0;
+      car_error_r <= 1'b0;
       prdata_r <= '0;
       cfg_start_r <= 1'b0;
       pos_start_r <= 1'b0;
@@ -164,6 +175,7 @@ module gfh_csr
             state_r <= ST_DECODE;
             error_r <= 1'b0;
             commit_error_r <= 1'b0;
+            car_error_r <= 1'b0;
             prdata_r <= '0;
           end
         end
@@ -185,8 +197,13 @@ module gfh_csr
             unique case (reg_r)
               R_ID, R_STATUS, R_TIME_CYCLE, R_TIME_POS: error_r <= 1'b1;
               R_CONFIG: begin
-                cfg_start_r <= 1'b1;
-                state_r <= ST_CONFIG;
+                if (car_refused) begin
+                  error_r <= 1'b1;
+                  car_error_r <= 1'b1;
+                end else begin
+                  cfg_start_r <= 1'b1;
+                  state_r <= ST_CONFIG;
+                end
               end
               R_DL_COMMIT: begin
                 error_r <= i_dws_commit_pending || bad_target;
@@ -248,8 +265,10 @@ module gfh_csr
       .i_apply  (done_write && reg_r == R_CONFIG),
       .o_rd_data(cfg_rd_data),
       .o_cfg    (o_cfg),
-      .o_car    (o_car)
+      .o_car    (car_sched)
   );
+
+  assign o_car = car_sched;
 
   // TIME POSITION
   // The frame is slot / 20, taken with a constant multiply from a snapshot of the time base.
@@ -304,6 +323,7 @@ module gfh_csr
     irq_set = i_irq_evt;
     irq_set[IRQ_CFG_REJECT] = i_irq_evt[IRQ_CFG_REJECT] || cfg_reject;
     irq_set[IRQ_COMMIT_ERR] = i_irq_evt[IRQ_COMMIT_ERR] || (state_r == ST_DONE && commit_error_r);
+    irq_set[IRQ_CAR_PENDING] = i_irq_evt[IRQ_CAR_PENDING] || (state_r == ST_DONE && car_error_r);
     irq_clear = (done_write && reg_r == R_IRQ_STATUS) ? wdata_r[IRQ_W-1:0] : '0;
   end
 
@@ -316,6 +336,7 @@ module gfh_csr
     end else begin
       if (done_write && reg_r == R_CONFIG && cfg_checked) status_reason_r <= cfg_reason;
       else if (state_r == ST_DONE && commit_error_r) status_reason_r <= RSN_COMMIT_PENDING;
+      else if (state_r == ST_DONE && car_error_r) status_reason_r <= RSN_CAR_PENDING;
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
       if (done_write && reg_r == R_IRQ_ENABLE) irq_enable_r <= wdata_r[IRQ_W-1:0];
       irq_r <= (irq_status_r & irq_enable_r) != '0;
@@ -373,6 +394,9 @@ module gfh_csr
         read_word[STATUS_LOCKED_BIT] = i_tb.locked;
         read_word[STATUS_DL_PENDING_BIT] = i_dws_commit_pending;
         read_word[STATUS_UL_PENDING_BIT] = i_uws_commit_pending;
+        for (int c = 0; c < NCARRIER; c++) begin
+          read_word[STATUS_CAR_PENDING_LSB+c] = car_sched[c].pending;
+        end
       end
       R_IRQ_STATUS: read_word = 32'(irq_status_r);
       R_IRQ_ENABLE: read_word = 32'(irq_enable_r);
@@ -405,6 +429,31 @@ module gfh_csr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Longest accesses in cycles with PREADY low. A weight access meets at most one burst of four
+  // consumer reads, because the consumers read at most four rows per 24 cycles.
+  localparam int unsigned WAIT_MAX = 29;  // WIN_DL_PLAYOUT or WIN_UL_GUARD write
+  localparam int unsigned WEIGHT_WAIT_MAX = 12;
+  int unsigned wait_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_pready || !(i_psel && i_penable)) wait_cycles_r <= 0;
+    else wait_cycles_r <= wait_cycles_r + 1;
+  end
+
+  a_pready_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_cycles_r <= WAIT_MAX)
+  else $error("gfh_csr: PREADY low for more than %0d cycles", WAIT_MAX);
+
+  a_weight_pready_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != ST_IDLE) && (reg_r == R_BEAM_DL || reg_r == R_BEAM_UL)
+      |-> wait_cycles_r <= WEIGHT_WAIT_MAX)
+  else $error("gfh_csr: weight access with PREADY low for more than %0d cycles", WEIGHT_WAIT_MAX);
+
+  a_car_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) car_error_r |-> error_r && !cfg_start_r)
+  else $error("gfh_csr: refused carrier write started a check");
+
   a_apb_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_psel && i_penable && !o_pready) |=> (i_psel && i_penable && $stable(

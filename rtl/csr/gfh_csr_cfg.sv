@@ -93,7 +93,6 @@ module gfh_csr_cfg
   typedef enum logic [2:0] {
     C_IDLE,
     C_CONVERT,
-    C_CAR_WAIT,
     C_CHECK,
     C_VALIDATE,
     C_HOLD
@@ -109,10 +108,7 @@ module gfh_csr_cfg
   logic rate_valid;
   logic check_done;
   reason_e check_reason;
-  logic car_index;
   car_cfg_sched_t [NCARRIER-1:0] car_r;
-
-  assign car_index = i_word == W_CAR1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,9 +133,7 @@ module gfh_csr_cfg
             end else if (i_word == W_RATE) begin
               rate_start_r <= 1'b1;
               state_r <= C_CONVERT;
-            end else if (i_word == W_CAR0 || i_word == W_CAR1) begin
-              state_r <= C_CAR_WAIT;
-            end else if (i_word == W_BUCKET || i_word == W_SA_HI) begin
+            end else if (i_word inside {W_CAR0, W_CAR1, W_BUCKET, W_SA_HI}) begin
               state_r <= C_CHECK;
             end else begin
               state_r <= C_HOLD;
@@ -154,9 +148,6 @@ module gfh_csr_cfg
             state_r <= C_HOLD;
           end
         end
-
-        // A carrier change waits until the previous one for that carrier has taken effect
-        C_CAR_WAIT: if (!(i_tb.locked && car_r[car_index].pending)) state_r <= C_CHECK;
 
         C_CHECK: begin
           check_start_r <= 1'b1;
@@ -493,10 +484,11 @@ module gfh_csr_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply |-> o_done)
   else $error("gfh_csr_cfg: apply before the write was processed");
 
+  // The CSR refuses a carrier write while that carrier's change is pending
   a_car_change_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept && (i_word == W_CAR0 || i_word == W_CAR1) && i_tb.locked
-      |-> !car_r[car_index].pending)
+      |-> !car_r[i_word == W_CAR1].pending)
   else $error("gfh_csr_cfg: carrier change while the previous one is pending");
 
   a_active_valid :

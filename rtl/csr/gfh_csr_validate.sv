@@ -226,8 +226,6 @@ module gfh_csr_validate
   end
 
   // RULES
-  // The UL load has the same formula as the DL load because both use the carrier's width, so
-  // RSN_UL_LOAD can never be the lowest failing reason and is not produced.
   logic dl_load_fail_r;
   logic dl_open_fail_r;
   logic dl_latency_fail_r;
