@@ -219,6 +219,76 @@ and 16 MAC cycles from the end of one MAC-domain reset to the start of the next,
 has fallen. ``reset_mac_traffic`` starts a frame in the first MAC cycle after a MAC-domain reset, and
 ``reset_core_traffic`` one in the first cycle after a core reset.
 
+Throughput
+----------
+
+Every stage passes a frame in less time than the MAC port takes to deliver it, whatever the frame
+size, so the store does not fill at line rate. The MAC port delivers at most one beat per MAC cycle,
+which is 1.573 core cycles for every 8 bytes. These are the costs per frame in core cycles, with the
+queue in front of the stage fed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cost per frame
+   * - crossing FIFO
+     - one beat per cycle, with no gap between frames
+   * - store
+     - one RAM write per two beats, commit and side FIFO entry in the cycle after ``tlast``
+   * - fetch
+     - one word per free RAM cycle, about two cycles in three at line rate. The next descriptor is
+       loaded in the cycle of a frame's last read.
+   * - checks, sequence
+     - one frame per cycle, pipelined
+   * - parser, DL U-plane
+     - 2 header cycles and 6 waiting for the decision, then one payload beat per cycle, 2 bytes from
+       the first word and 8 from each half word after it. The next header is taken while the last
+       word is emitted.
+   * - parser, other frames
+     - one cycle per word
+   * - decompressor
+     - w + 1, w and w bytes per word against 8 input bytes per cycle, with no gap between frames
+   * - jitter buffer
+     - one word per cycle, 7 in 8 while play-out reads the bank
+
+The parser is the slowest stage. For untagged frames at w = 9 it compares with the line as follows
+(a tag adds one header cycle and 4 bytes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Bytes
+     - Line, core cycles
+     - Parser, core cycles
+   * - DL U-plane, 1 PRB
+     - 60
+     - 12.6
+     - 11
+   * - DL U-plane, 4 PRBs
+     - 142
+     - 28.3
+     - 21
+   * - DL U-plane, 5 PRBs
+     - 170
+     - 34.6
+     - 25
+   * - DL U-plane, 53 PRBs (MTU 1,500)
+     - 1,514
+     - 298.8
+     - 193
+   * - C-plane
+     - 60
+     - 12.6
+     - 4, or about 6 while the fetch shares the RAM port with line-rate writes
+
+The store therefore holds only the frame being parsed and the one arriving, far less than the full
+store whose drain the ``DL_LATENCY`` rule allows for. A full store of 1-PRB frames would take about
+2,800 cycles to drain rather than 2,048, but it cannot build up at line rate. ``dl_small_frames``
+sends 512 C-plane frames and then, for 14 symbols, 512 U-plane frames of 4 or 5 PRBs per symbol at
+line rate in random order, and checks that none is dropped and the output is bit-exact.
+
 Latencies
 ---------
 

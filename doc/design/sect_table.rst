@@ -84,7 +84,10 @@ Order Test                                                               Outcome
 ===== ================================================================== ========================
 
 A record that finds its queue full is dropped whatever the later tests would say, and it counts
-only as a drop. The DL instance uses ``cfg.dl_open`` and ``cfg.dl_close``, and the UL instance
+only as a drop. The receive checks of the ingress drop a message with a bad symbol or PRB range or
+the wrong width as ``MALFORMED`` before it becomes a record, so test 4 fails only for a section whose
+slot gets another carrier configuration from a ``CAR_CFG`` write in the few cycles between the two
+checks. The DL instance uses ``cfg.dl_open`` and ``cfg.dl_close``, and the UL instance
 uses ``cfg.ul_open`` and ``cfg.ul_close``. Test 2 uses the lock and consumer slot of the cycle in
 which the record is presented on ``i_rec``. The queue count includes the record waiting at its
 head but not the one the writer is working on.
@@ -115,6 +118,14 @@ The passes run back to back with no gap between rows or words. A section of ``S`
 writes ``W`` map words takes ``6 + S + W`` cycles, for example 34 cycles for 4 PRBs inside one
 map word over 14 symbols in rows in use, and 272 cycles for a full-band 14-symbol section. A
 rejected section takes ``6 + S`` cycles.
+
+The check pass reads the row of every symbol before the write pass starts, and the mask covers
+both edge PRBs, so a section that shares a single PRB with an accepted one, at either edge or in only
+one of its symbols, contains one or lies inside one is rejected without a single write. The table
+then reads exactly as before, so the earlier section plays once, and the PRBs of the rejected one
+that were received are counted ``UNSCHEDULED`` at play-out where no accepted section allocates them.
+A section that only touches an accepted one (its first PRB right after the other's last) shares at
+most an edge map word, which the read-modify-write keeps.
 
 This bounds the wait of a section behind a full queue. Sections that do not overlap share at most
 their edge words, so 65 sections write at most 100 map words per symbol between them, fresh rows
@@ -173,8 +184,17 @@ one 273-PRB 14-symbol section, fresh rows                  281
 one 272-PRB 14-symbol section from PRB 1, rows in use      281
 ========================================================== ===========
 
+A lane is slower than the line for long sections. A C-plane frame can arrive every 12.6 cycles,
+and a 14-symbol section of 4 or 5 PRBs takes 34 cycles, or 48 when it crosses a map word. The FULL
+test limits a stream to 64 such sections per slot, so the queue of 128 records absorbs a burst of them
+at line rate and the last is written at most about 3,300 cycles after the first arrives, inside the
+4,000 of the specification. In
+``dl_small_frames`` each lane takes 64 sections of 4 or 5 PRBs over 14 symbols among the 512 C-plane
+frames of the slot.
+
 The table has no testbench of its own. ``dl_cplane_burst`` sends 16 full-band 14-symbol sections
 back to back amid U-plane traffic and checks that none is dropped and no PRB is unscheduled or
 missing. ``dl_cplane_64`` and ``ul_seq_wrap`` send 65 sections to one stream and check that the
-65th is rejected as full. Synthesis with timing (``make synth``) has not been run for this
+65th is rejected as full. ``dl_sect_reject`` and ``ul_sect_reject`` send overlapping, adjacent, late
+and out-of-table sections and a PRB range past 273. Synthesis with timing (``make synth``) has not been run for this
 unit.
