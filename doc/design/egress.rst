@@ -211,6 +211,41 @@ Without the release condition on the previous first beat, a frame of 12 beats or
 whole in the FIFO together with the tail of the frame before it, and the guard would have to cover that
 frame as well.
 
+Throughput
+----------
+
+The costs per frame below are in core cycles at w = 9, with the MAC always ready. The port itself
+takes one beat per MAC cycle, 12.6 core cycles for an 8-beat frame and 28.3 for an 18-beat one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cost per frame
+     - Frames per us
+   * - builder, p PRBs
+     - 5 + 4p (21 at 4 PRBs, 25 at 5)
+     - 29 and 25
+   * - store release, 14 beats or more
+     - beats + 5
+     - 27 at 18 beats
+   * - store release, 8 beats
+     - about 17, set by the first-beat condition
+     - about 37
+   * - MAC side
+     - one beat per MAC cycle, no gap between frames
+     - 21.7 at 18 beats, 17.8 at 22
+
+Behind a frame of 14 beats or more the FIFO level alone holds back the next release, the next
+frame is primed before the FIFO runs dry, and the port is full. Behind a shorter frame the release
+waits for the round trip of the first beat through both pointer synchronizers, so back-to-back
+60-byte frames fill about three quarters of the port. The builder loses up to one payload cycle in
+six while capture writes the bank it reads.
+
+A symbol of 64 sections of 4 and 5 PRBs on each of the 8 streams is 512 frames and 9,760 beats,
+which the port carries in 25.0 us of the 35.68 us symbol period (28.4 us with preamble, FCS and gap
+on a real 25GbE MAC). ``ul_small_frames`` checks this load.
+
 Latencies
 ---------
 

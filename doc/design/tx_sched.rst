@@ -100,6 +100,12 @@ simply picked again.
 After a grant, and after egress takes it, grants pause for 4 cycles so that the next decision sees the
 new beats in flight, available bytes and store space. Drops do not pause.
 
+The tree keeps picking the granted stream until its head changes, so the candidates behind a grant
+are void, and the next stream's candidate reaches the decision 10 cycles after the grant. That is
+one grant per 10 cycles, about 61 packets per us, above the 25 to 29 per us of the egress builder
+at 4 and 5 PRBs. One stream alone gets a packet every 16 cycles: 7 for the next head to be loaded
+and prepared, 3 in the tree and 6 in the grant pipeline.
+
 Shaper
 ------
 
