@@ -284,3 +284,210 @@ void gfh_combine(const gfh_re_t x[GFH_NANT], const gfh_re_t w[GFH_NLAYER * GFH_N
     z[l] = round_re(acc_r, acc_i);
   }
 }
+
+/* CONFIGURATION REGISTERS */
+static const uint32_t cfg_addr[GFH_NCW] = {
+    0x20010u, 0x20014u, 0x20020u, 0x20024u, 0x20028u, 0x20030u, 0x20034u, 0x20038u, 0x2003Cu,
+    0x20040u, 0x20044u, 0x20050u, 0x20054u, 0x20058u, 0x2005Cu, 0x20060u, 0x20064u};
+
+static const uint32_t cfg_reset[GFH_NCW] = {
+    0x09081000u, 0x09081000u, 125000u, 40000u, 30000u, 125000u, 0u, 55000u, 2000u,
+    20000u, 18000u, 0x000088B5u, 1500u, 0u, 0u, 0u, 0u};
+
+/* Bits that hold a field; the others are ignored and read as 0 */
+static const uint32_t cfg_mask[GFH_NCW] = {
+    0x1F0F1DFFu, 0x1F0F1DFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
+    0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x8000FFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
+    0x0000FFFFu, 0xFFFFFFFFu, 0x0000FFFFu};
+
+#define CAR_PRB(w) ((w) & 0x1FFu)
+#define CAR_LAYERS(w) (((w) >> 10) & 0x7u)
+#define CAR_ANT(w) (((w) >> 16) & 0xFu)
+#define CAR_MANT(w) (((w) >> 24) & 0x1Fu)
+
+uint32_t gfh_cfg_addr(int index) { return index >= 0 && index < GFH_NCW ? cfg_addr[index] : 0u; }
+
+int gfh_cfg_index(uint32_t addr) {
+  int i;
+  for (i = 0; i < GFH_NCW; i++)
+    if (cfg_addr[i] == addr) return i;
+  return -1;
+}
+
+/* First word and commit word of the group that holds a word */
+static void cfg_group(int index, int *first, int *commit) {
+  if (index <= GFH_CW_CAR1) {
+    *first = index;
+    *commit = index;
+  } else if (index <= GFH_CW_DL_PLAYOUT) {
+    *first = GFH_CW_DL_OPEN;
+    *commit = GFH_CW_DL_PLAYOUT;
+  } else if (index <= GFH_CW_UL_GUARD) {
+    *first = GFH_CW_UL_OPEN;
+    *commit = GFH_CW_UL_GUARD;
+  } else if (index <= GFH_CW_BUCKET) {
+    *first = GFH_CW_RATE;
+    *commit = GFH_CW_BUCKET;
+  } else {
+    *first = GFH_CW_ETH_TYPE;
+    *commit = GFH_CW_SA_HI;
+  }
+}
+
+void gfh_cfg_load(const uint32_t word[GFH_NCW], uint32_t *load, uint32_t *frame_max) {
+  int vlan = (int)(word[GFH_CW_ETH_TYPE] >> 31);
+  int jumbo = (word[GFH_CW_ETH_MTU] & 0xFFFFu) == 9000u;
+  uint64_t sum = 0;
+  uint32_t largest = 60;
+  int c;
+  for (c = 0; c < GFH_NCARRIER; c++) {
+    uint32_t w = word[GFH_CW_CAR0 + c];
+    int n = (int)CAR_PRB(w);
+    int width = (int)CAR_MANT(w);
+    int k = gfh_prbs_per_packet(jumbo, width);
+    int pb = gfh_prb_bytes(width);
+    int packets;
+    uint32_t frame;
+    if (n == 0 || k == 0) continue;
+    packets = (n + k - 1) / k;
+    sum += (uint64_t)CAR_LAYERS(w) *
+           (14u * ((uint64_t)n * (uint64_t)pb + (uint64_t)packets * (54u + 4u * (unsigned)vlan)) +
+            84u);
+    frame = 30u + 4u * (unsigned)vlan + (uint32_t)(k * pb);
+    if (frame > largest) largest = frame;
+  }
+  *load = sum > 0xFFFFFFFFull ? 0xFFFFFFFFu : (uint32_t)sum;
+  *frame_max = largest;
+}
+
+int gfh_cfg_check(const uint32_t word[GFH_NCW]) {
+  uint32_t mtu = word[GFH_CW_ETH_MTU] & 0xFFFFu;
+  uint32_t rate = word[GFH_CW_RATE];
+  uint32_t bucket = word[GFH_CW_BUCKET];
+  uint32_t load;
+  uint32_t frame_max;
+  int64_t open_dl;
+  int64_t close_dl;
+  int64_t playout;
+  int64_t open_ul;
+  int64_t close_ul;
+  int64_t txwin;
+  int64_t guard;
+  int64_t prb_sum = 0;
+  int range = 0;
+  int antennas = 0;
+  int c;
+  int i;
+
+  /* RANGE and ANTENNAS */
+  for (c = 0; c < GFH_NCARRIER; c++) {
+    uint32_t w = word[GFH_CW_CAR0 + c];
+    if (CAR_PRB(w) > GFH_NPRB) range = 1;
+    if (CAR_LAYERS(w) < 1 || CAR_LAYERS(w) > 4) range = 1;
+    if (CAR_MANT(w) < 8 || CAR_MANT(w) > 16) range = 1;
+    if (CAR_ANT(w) != GFH_NANT) antennas = 1;
+    prb_sum += CAR_PRB(w);
+  }
+  if (mtu != 1500u && mtu != 9000u) range = 1;
+  for (i = GFH_CW_DL_OPEN; i <= GFH_CW_UL_GUARD; i++)
+    if (word[i] >= (1u << 24)) range = 1;
+  if (rate == 0 || bucket == 0 || bucket > 65535u) range = 1;
+  if (range) return GFH_RSN_RANGE;
+  if (antennas) return GFH_RSN_ANTENNAS;
+
+  /* LOAD */
+  gfh_cfg_load(word, &load, &frame_max);
+  if (load > 1500000u) return GFH_RSN_DL_LOAD;
+
+  /* WINDOWS IN CYCLES */
+  open_dl = gfh_ns_to_cycles(word[GFH_CW_DL_OPEN]);
+  close_dl = gfh_ns_to_cycles(word[GFH_CW_DL_CLOSE]);
+  playout = gfh_ns_to_cycles(word[GFH_CW_DL_PLAYOUT]);
+  open_ul = gfh_ns_to_cycles(word[GFH_CW_UL_OPEN]);
+  close_ul = gfh_ns_to_cycles(word[GFH_CW_UL_CLOSE]);
+  txwin = gfh_ns_to_cycles(word[GFH_CW_UL_TXWIN]);
+  guard = gfh_ns_to_cycles(word[GFH_CW_UL_GUARD]);
+  if (open_dl > 128448) return GFH_RSN_DL_OPEN;
+  if (close_dl - playout < 4915) return GFH_RSN_DL_LATENCY;
+  if (playout - 3072 < 24 * prb_sum + 64) return GFH_RSN_DL_PLAYOUT;
+  if (txwin + guard > 39744) return GFH_RSN_UL_TXWIN;
+
+  /* SHAPER */
+  if (bucket < frame_max) return GFH_RSN_BUCKET;
+  if (rate > 65535u) rate = 65535u;
+  if ((uint64_t)rate * 125u < 2u * (uint64_t)load) return GFH_RSN_RATE_LOW;
+  if (rate > 25000u) return GFH_RSN_RATE_HIGH;
+
+  if (open_ul > 285280 || close_ul > open_ul) return GFH_RSN_UL_OPEN;
+  return GFH_RSN_NONE;
+}
+
+void gfh_cfg_reset(gfh_cfg_t *cfg) {
+  int c;
+  memcpy(cfg->active, cfg_reset, sizeof(cfg->active));
+  memcpy(cfg->staged, cfg_reset, sizeof(cfg->staged));
+  for (c = 0; c < GFH_NCARRIER; c++) cfg->pending[c] = -1;
+  cfg->reason = 0;
+  cfg->irq = 0;
+}
+
+void gfh_cfg_slot(gfh_cfg_t *cfg, uint32_t slot) {
+  int c;
+  for (c = 0; c < GFH_NCARRIER; c++) {
+    uint32_t passed;
+    if (cfg->pending[c] < 0) continue;
+    /* a slot up to half a period after s_w + 2 has passed it, an earlier one has not */
+    passed = gfh_slot_sub(slot, gfh_slot_add((uint32_t)cfg->pending[c], 2));
+    if (passed >= 1 && passed < GFH_SLOTS / 2) cfg->pending[c] = -1;
+  }
+}
+
+int gfh_cfg_write(gfh_cfg_t *cfg, int index, uint32_t value, int locked, uint32_t slot) {
+  uint32_t candidate[GFH_NCW];
+  int first;
+  int commit;
+  int reason;
+  int i;
+  if (index < 0 || index >= GFH_NCW) return GFH_CFG_STAGED;
+  value &= cfg_mask[index];
+  cfg_group(index, &first, &commit);
+  if (index != commit) {
+    cfg->staged[index] = value;
+    return GFH_CFG_STAGED;
+  }
+
+  /* a carrier whose change is pending refuses the write unchecked */
+  if (locked) gfh_cfg_slot(cfg, slot);
+  if (index <= GFH_CW_CAR1 && locked && cfg->pending[index] >= 0) {
+    cfg->reason = GFH_RSN_CAR_PENDING;
+    cfg->irq |= 1u << GFH_IRQ_CAR_PENDING;
+    return GFH_RSN_CAR_PENDING;
+  }
+
+  /* written group staged and written, every other group active */
+  memcpy(candidate, cfg->active, sizeof(candidate));
+  for (i = first; i < commit; i++) candidate[i] = cfg->staged[i];
+  candidate[commit] = value;
+  reason = gfh_cfg_check(candidate);
+  cfg->reason = (unsigned)reason;
+  if (reason != GFH_RSN_NONE) {
+    cfg->irq |= 1u << GFH_IRQ_CFG_REJECT;
+    return reason;
+  }
+  for (i = first; i <= commit; i++) cfg->active[i] = candidate[i];
+  if (index <= GFH_CW_CAR1 && locked) cfg->pending[index] = (int)(slot % GFH_SLOTS);
+  return GFH_RSN_NONE;
+}
+
+void gfh_cfg_commit_refused(gfh_cfg_t *cfg) {
+  cfg->reason = GFH_RSN_COMMIT_PENDING;
+  cfg->irq |= 1u << GFH_IRQ_COMMIT_ERR;
+}
+
+uint32_t gfh_cfg_status(const gfh_cfg_t *cfg) {
+  uint32_t status = cfg->reason & 0xFFu;
+  int c;
+  for (c = 0; c < GFH_NCARRIER; c++)
+    if (cfg->pending[c] >= 0) status |= 1u << (GFH_STATUS_CAR_PENDING_LSB + c);
+  return status;
+}

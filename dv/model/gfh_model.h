@@ -191,6 +191,85 @@ void gfh_beamform(const gfh_re_t x[GFH_NLAYER], const gfh_re_t w[GFH_NLAYER * 4]
 void gfh_combine(const gfh_re_t x[GFH_NANT], const gfh_re_t w[GFH_NLAYER * GFH_NANT],
                  gfh_re_t z[GFH_NLAYER]);
 
+/* CONFIGURATION REGISTERS */
+/* Configuration words in register-map order */
+enum {
+  GFH_CW_CAR0,
+  GFH_CW_CAR1,
+  GFH_CW_DL_OPEN,
+  GFH_CW_DL_CLOSE,
+  GFH_CW_DL_PLAYOUT,
+  GFH_CW_UL_OPEN,
+  GFH_CW_UL_CLOSE,
+  GFH_CW_UL_TXWIN,
+  GFH_CW_UL_GUARD,
+  GFH_CW_RATE,
+  GFH_CW_BUCKET,
+  GFH_CW_ETH_TYPE,
+  GFH_CW_ETH_MTU,
+  GFH_CW_DA_LO,
+  GFH_CW_DA_HI,
+  GFH_CW_SA_LO,
+  GFH_CW_SA_HI,
+  GFH_NCW
+};
+
+/* STATUS reason codes */
+#define GFH_RSN_NONE 0
+#define GFH_RSN_RANGE 1
+#define GFH_RSN_ANTENNAS 2
+#define GFH_RSN_DL_LOAD 3
+#define GFH_RSN_DL_OPEN 5
+#define GFH_RSN_DL_LATENCY 6
+#define GFH_RSN_DL_PLAYOUT 7
+#define GFH_RSN_UL_TXWIN 8
+#define GFH_RSN_BUCKET 9
+#define GFH_RSN_RATE_LOW 10
+#define GFH_RSN_RATE_HIGH 11
+#define GFH_RSN_UL_OPEN 12
+#define GFH_RSN_COMMIT_PENDING 13
+#define GFH_RSN_CAR_PENDING 14
+
+/* Outcome of a write to a word that is only staged */
+#define GFH_CFG_STAGED (-1)
+
+/* STATUS and IRQ_STATUS bits kept by the configuration model */
+#define GFH_STATUS_CAR_PENDING_LSB 11
+#define GFH_IRQ_CFG_REJECT 0
+#define GFH_IRQ_COMMIT_ERR 5
+#define GFH_IRQ_CAR_PENDING 10
+
+/* Register page address of a configuration word, and the word at an address (-1 if none) */
+uint32_t gfh_cfg_addr(int index);
+int gfh_cfg_index(uint32_t addr);
+
+/* Reason code of a whole candidate configuration: 0, or the lowest code whose rule fails */
+int gfh_cfg_check(const uint32_t word[GFH_NCW]);
+/* Slot load and largest frame of a candidate, in bytes */
+void gfh_cfg_load(const uint32_t word[GFH_NCW], uint32_t *load, uint32_t *frame_max);
+
+typedef struct {
+  uint32_t active[GFH_NCW]; /* as read back */
+  uint32_t staged[GFH_NCW];
+  int pending[GFH_NCARRIER]; /* slot of the accepted CAR_CFG write still pending, or -1 */
+  unsigned reason;
+  uint32_t irq; /* IRQ_STATUS bits set by configuration and refused writes */
+} gfh_cfg_t;
+
+void gfh_cfg_reset(gfh_cfg_t *cfg);
+/* The time base is in a slot: clears the carrier changes it has passed. */
+void gfh_cfg_slot(gfh_cfg_t *cfg, uint32_t slot);
+/*
+ * A full-strobe APB write of a configuration word, taken while the time base is in slot. Returns
+ * GFH_CFG_STAGED, 0 when accepted, a reason code when rejected, or GFH_RSN_CAR_PENDING when refused
+ * with PSLVERR.
+ */
+int gfh_cfg_write(gfh_cfg_t *cfg, int index, uint32_t value, int locked, uint32_t slot);
+/* A weight write or commit refused because a commit is pending */
+void gfh_cfg_commit_refused(gfh_cfg_t *cfg);
+/* STATUS reason and car_pending bits */
+uint32_t gfh_cfg_status(const gfh_cfg_t *cfg);
+
 /* TRANSACTION-LEVEL MODEL */
 typedef struct gfh_model gfh_model_t;
 
@@ -221,6 +300,11 @@ int gfh_model_weight_commit(gfh_model_t *m, int dir, uint32_t slot);
 int gfh_model_commit_pending(gfh_model_t *m, int dir);
 /* The consumer's boundary into a slot. Returns GFH_COMMIT_NONE, _APPLIED or _LATE. */
 int gfh_model_boundary(gfh_model_t *m, int dir, uint32_t slot);
+/*
+ * 1 when a commit whose APB write completes at time done is judged at the boundary at time
+ * boundary, 0 when it waits for the next one (a write completing in the boundary cycle or later).
+ */
+int gfh_model_commit_in_time(uint32_t done, uint32_t boundary);
 /* Row the consumer reads: the selected copy, zeros if never committed. */
 void gfh_model_weight_row(gfh_model_t *m, int dir, int carrier, int beam, gfh_re_t row[GFH_NANT]);
 

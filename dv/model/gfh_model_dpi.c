@@ -8,10 +8,20 @@ extern "C" {
 #endif
 
 static gfh_model_t *model;
+static gfh_cfg_t cfg_regs;
+static int cfg_ready;
 
 static gfh_model_t *state(void) {
   if (!model) model = gfh_model_new();
   return model;
+}
+
+static gfh_cfg_t *cfg_state(void) {
+  if (!cfg_ready) {
+    gfh_cfg_reset(&cfg_regs);
+    cfg_ready = 1;
+  }
+  return &cfg_regs;
 }
 
 /* bit [127:0] as 16 bytes, byte 0 in bits 127:120 */
@@ -92,7 +102,10 @@ void gfh_dpi_combine(const unsigned int *x, const unsigned int *w, unsigned int 
 }
 
 /* MODEL STATE AND CONFIGURATION */
-void gfh_dpi_reset(void) { gfh_model_reset(state()); }
+void gfh_dpi_reset(void) {
+  gfh_model_reset(state());
+  gfh_cfg_reset(cfg_state());
+}
 void gfh_dpi_set_locked(int locked) { gfh_model_set_locked(state(), locked); }
 
 void gfh_dpi_cfg_carrier(int carrier, int prb, int layers, int width, int eff_slot) {
@@ -116,7 +129,9 @@ void gfh_dpi_cons_slot(int dir, int slot) { gfh_model_cons_slot(state(), dir, (u
 
 /* BEAM WEIGHTS */
 int gfh_dpi_weight_write(int dir, int carrier, int beam, int ant, unsigned int value) {
-  return gfh_model_weight_write(state(), dir, carrier, beam, ant, value);
+  int refused = gfh_model_weight_write(state(), dir, carrier, beam, ant, value);
+  if (refused) gfh_cfg_commit_refused(cfg_state());
+  return refused;
 }
 
 unsigned int gfh_dpi_weight_read(int dir, int carrier, int beam, int ant) {
@@ -124,12 +139,48 @@ unsigned int gfh_dpi_weight_read(int dir, int carrier, int beam, int ant) {
 }
 
 int gfh_dpi_weight_commit(int dir, int slot) {
-  return gfh_model_weight_commit(state(), dir, (uint32_t)slot);
+  int refused = gfh_model_weight_commit(state(), dir, (uint32_t)slot);
+  if (refused) gfh_cfg_commit_refused(cfg_state());
+  return refused;
 }
 
 int gfh_dpi_commit_pending(int dir) { return gfh_model_commit_pending(state(), dir); }
 
 int gfh_dpi_boundary(int dir, int slot) { return gfh_model_boundary(state(), dir, (uint32_t)slot); }
+
+int gfh_dpi_commit_in_time(int done, int boundary) {
+  return gfh_model_commit_in_time((uint32_t)done, (uint32_t)boundary);
+}
+
+/* CONFIGURATION REGISTERS */
+int gfh_dpi_cfg_write(int addr, unsigned int value, int locked, int slot) {
+  return gfh_cfg_write(cfg_state(), gfh_cfg_index((uint32_t)addr), value, locked, (uint32_t)slot);
+}
+
+/* Outcome the write would have now, leaving the registers as they are */
+int gfh_dpi_cfg_try(int addr, unsigned int value, int locked, int slot) {
+  gfh_cfg_t copy = *cfg_state();
+  return gfh_cfg_write(&copy, gfh_cfg_index((uint32_t)addr), value, locked, (uint32_t)slot);
+}
+
+unsigned int gfh_dpi_cfg_read(int addr) {
+  int index = gfh_cfg_index((uint32_t)addr);
+  return index < 0 ? 0u : cfg_state()->active[index];
+}
+
+void gfh_dpi_cfg_slot(int slot) { gfh_cfg_slot(cfg_state(), (uint32_t)slot); }
+unsigned int gfh_dpi_cfg_status(void) { return gfh_cfg_status(cfg_state()); }
+unsigned int gfh_dpi_cfg_irq(void) { return cfg_state()->irq; }
+void gfh_dpi_cfg_irq_clear(unsigned int mask) { cfg_state()->irq &= ~mask; }
+
+/* Load and largest frame of the active configuration */
+void gfh_dpi_cfg_load(int *load, int *frame_max) {
+  uint32_t l;
+  uint32_t f;
+  gfh_cfg_load(cfg_state()->active, &l, &f);
+  *load = (int)l;
+  *frame_max = (int)f;
+}
 
 /* RECEIVED MESSAGES */
 int gfh_dpi_rx_frame(const unsigned char *frame, int len, int arrival) {

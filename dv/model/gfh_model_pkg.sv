@@ -167,6 +167,35 @@ package gfh_model_pkg;
     input int dir,
     input int slot
   );
+  import "DPI-C" function int gfh_dpi_commit_in_time(
+    input int done,
+    input int boundary
+  );
+
+  // CONFIGURATION REGISTERS
+  localparam int M_CFG_STAGED = -1;  // write of a staged word, not checked
+
+  import "DPI-C" function int gfh_dpi_cfg_write(
+    input int addr,
+    input int unsigned value,
+    input int locked,
+    input int slot
+  );
+  import "DPI-C" function int gfh_dpi_cfg_try(
+    input int addr,
+    input int unsigned value,
+    input int locked,
+    input int slot
+  );
+  import "DPI-C" function int unsigned gfh_dpi_cfg_read(input int addr);
+  import "DPI-C" function void gfh_dpi_cfg_slot(input int slot);
+  import "DPI-C" function int unsigned gfh_dpi_cfg_status();
+  import "DPI-C" function int unsigned gfh_dpi_cfg_irq();
+  import "DPI-C" function void gfh_dpi_cfg_irq_clear(input int unsigned mask);
+  import "DPI-C" function void gfh_dpi_cfg_load(
+    output int load,
+    output int frame_max
+  );
 
   // RECEIVED MESSAGES
   import "DPI-C" function int gfh_dpi_rx_frame(

@@ -29,6 +29,24 @@ ETHERTYPE = 0x88B5
 DA, SA = 0x0200000000AA, 0x0200000000BB
 
 
+# CONFIGURATION WORDS, IN REGISTER-MAP ORDER
+CW = ["CAR0", "CAR1", "DL_OPEN", "DL_CLOSE", "DL_PLAYOUT", "UL_OPEN", "UL_CLOSE", "UL_TXWIN", "UL_GUARD",
+      "RATE", "BUCKET", "ETH_TYPE", "ETH_MTU", "DA_LO", "DA_HI", "SA_LO", "SA_HI"]
+CW_RESET = [0x09081000, 0x09081000, 125000, 40000, 30000, 125000, 0, 55000, 2000, 20000, 18000,
+            0x88B5, 1500, 0, 0, 0, 0]
+RSN_PENDING = 14
+STAGED = -1
+
+
+class CfgRegs(ctypes.Structure):
+    _fields_ = [("active", U32 * 17), ("staged", U32 * 17), ("pending", INT * 2), ("reason", ctypes.c_uint),
+                ("irq", U32)]
+
+
+def car_word(prb, layers, mant, ant=8):
+    return prb | (layers << 10) | (ant << 16) | (mant << 24)
+
+
 # BINDINGS
 def bind(model):
     sigs = {
@@ -56,6 +74,12 @@ def bind(model):
         "gfh_model_ul_packet_frame": ([PTR, INT, INT, INT, ctypes.POINTER(U8), INT], INT),
         "gfh_model_counter": ([PTR, INT], U32),
         "gfh_air_time": ([U32], U32),
+        "gfh_cfg_check": ([ctypes.POINTER(U32)], INT),
+        "gfh_cfg_load": ([ctypes.POINTER(U32), ctypes.POINTER(U32), ctypes.POINTER(U32)], None),
+        "gfh_cfg_reset": ([ctypes.POINTER(CfgRegs)], None),
+        "gfh_cfg_write": ([ctypes.POINTER(CfgRegs), INT, U32, INT, U32], INT),
+        "gfh_cfg_slot": ([ctypes.POINTER(CfgRegs), U32], None),
+        "gfh_cfg_status": ([ctypes.POINTER(CfgRegs)], U32),
         "gfh_tod_pos": ([ctypes.c_uint64, U32], U32),
     }
     for name, (args, res) in sigs.items():
@@ -364,6 +388,118 @@ def check_time(model, c):
     c.eq("ToD position wraps", model.gfh_tod_pos(2, 999999999), (200 * 6144000 + 999999999 * 384 // 625) % PERIOD)
 
 
+def check_config(model, c):
+    def words(**changes):
+        w = list(CW_RESET)
+        for name, value in changes.items():
+            w[CW.index(name)] = value
+        return (U32 * 17)(*w)
+
+    def reason(**changes):
+        return model.gfh_cfg_check(words(**changes))
+
+    def load(**changes):
+        total, largest = U32(), U32()
+        model.gfh_cfg_load(words(**changes), ctypes.byref(total), ctypes.byref(largest))
+        return total.value, largest.value
+
+    one = car_word(273, 4, 9)
+    # Bring-up figures of the register map
+    c.eq("reset configuration", reason(), 0)
+    c.eq("bring-up, one carrier", reason(CAR0=one), 0)
+    c.eq("load and largest frame, one carrier", load(CAR0=one), (446544, 1514))
+    c.eq("load, both carriers", load(CAR0=one, CAR1=one), (893088, 1514))
+    c.eq("bring-up, both carriers", reason(CAR0=one, CAR1=one), 0)
+
+    # RANGE, ANTENNAS and the lowest code
+    c.eq("prb 274", reason(CAR1=car_word(274, 4, 9)), 1)
+    c.eq("layers 0 on a disabled carrier", reason(CAR1=car_word(0, 0, 9)), 1)
+    c.eq("mant 17", reason(CAR0=car_word(10, 4, 17)), 1)
+    c.eq("mtu 1,501", reason(ETH_MTU=1501), 1)
+    c.eq("mtu 9,000 with a tag control word", reason(ETH_MTU=(0x6005 << 16) | 9000), 0)
+    c.eq("window 2^24", reason(UL_CLOSE=1 << 24), 1)
+    c.eq("window 2^24 - 1 fails its own rule only", reason(UL_CLOSE=(1 << 24) - 1), 12)
+    c.eq("bucket 65,536", reason(BUCKET=65536), 1)
+    c.eq("rate 0", reason(RATE=0), 1)
+    c.eq("ant 4", reason(CAR0=car_word(10, 4, 9, ant=4)), 2)
+    c.eq("prb 274 and ant 4", reason(CAR0=car_word(274, 4, 9, ant=4)), 1)
+
+    # DL_LOAD: 764,400 bytes per carrier at width 16 (k 30, F 10)
+    wide = car_word(273, 4, 16)
+    c.eq("load at width 16", load(CAR0=wide, CAR1=wide)[0], 1528800)
+    c.eq("both carriers at width 16", reason(CAR0=wide, CAR1=wide, RATE=25000), 3)
+    c.eq("DL_LOAD before RATE_LOW", reason(CAR0=wide, CAR1=wide), 3)
+    c.eq("second carrier at 263 PRBs", reason(CAR0=wide, CAR1=car_word(263, 4, 16), RATE=25000), 0)
+    c.eq("second carrier at 264 PRBs", reason(CAR0=wide, CAR1=car_word(264, 4, 16), RATE=25000), 3)
+
+    # Jumbo frames with a tag: k 273, F 1, H 58, largest frame 30 + 4 + 7,644
+    jumbo = dict(CAR0=one, ETH_TYPE=0x80000000 | 0x88B5, ETH_MTU=9000)
+    c.eq("load and largest frame, jumbo and tagged", load(**jumbo), (431648, 7678))
+    c.eq("bucket at the largest frame", reason(BUCKET=7678, **jumbo), 0)
+    c.eq("bucket one below the largest frame", reason(BUCKET=7677, **jumbo), 9)
+
+    # Window limits at the nanosecond that crosses the cycle limit
+    c.eq("DL open 209,064 ns (128,448 cycles)", reason(DL_OPEN=209064), 0)
+    c.eq("DL open 209,065 ns (128,449 cycles)", reason(DL_OPEN=209065), 5)
+    c.eq("close - playout 4,915 cycles", reason(DL_CLOSE=38000, DL_PLAYOUT=30000), 0)
+    c.eq("close - playout 4,914 cycles", reason(DL_CLOSE=37999, DL_PLAYOUT=30000), 6)
+    c.eq("close below playout", reason(DL_CLOSE=10000, DL_PLAYOUT=30000), 6)
+    two = dict(CAR0=one, CAR1=one, DL_CLOSE=40000)
+    c.eq("playout 26,433 ns for 546 PRBs", reason(DL_PLAYOUT=26433, **two), 0)
+    c.eq("playout 26,432 ns for 546 PRBs", reason(DL_PLAYOUT=26432, **two), 7)
+    c.eq("txwin + guard 39,744 cycles", reason(UL_TXWIN=64688, UL_GUARD=0), 0)
+    c.eq("txwin + guard 39,745 cycles", reason(UL_TXWIN=64690, UL_GUARD=0), 8)
+    c.eq("UL open 464,324 ns (285,280 cycles)", reason(UL_OPEN=464324), 0)
+    c.eq("UL open 464,325 ns (285,281 cycles)", reason(UL_OPEN=464325), 12)
+    c.eq("UL close equal to open", reason(UL_OPEN=50000, UL_CLOSE=50000), 0)
+    c.eq("UL close above open", reason(UL_OPEN=50000, UL_CLOSE=50002), 12)
+
+    # Shaper: 2 x load of two bring-up carriers is 1,786,176, so 14,290 Mb/s is the least
+    c.eq("rate 14,290 for both carriers", reason(RATE=14290, **two), 0)
+    c.eq("rate 14,289 for both carriers", reason(RATE=14289, **two), 10)
+    c.eq("rate 25,001", reason(RATE=25001), 11)
+    c.eq("rate above 65,535", reason(RATE=1 << 31), 11)
+    c.eq("UL_OPEN last", reason(RATE=25001, UL_OPEN=500000), 11)
+
+    # Registers: staging, persistence and the whole candidate
+    regs = CfgRegs()
+    model.gfh_cfg_reset(ctypes.byref(regs))
+    wr = lambda name, value, locked=0, slot=0: model.gfh_cfg_write(ctypes.byref(regs), CW.index(name), value, locked, slot)
+    c.eq("staged word", wr("DL_OPEN", 210000), STAGED)
+    c.eq("staged word not active", regs.active[CW.index("DL_OPEN")], 125000)
+    c.eq("commit with the staged word", wr("DL_PLAYOUT", 30000), 5)
+    c.eq("staged word persists", wr("DL_PLAYOUT", 30000), 5)
+    c.eq("rejection in STATUS and IRQ", (model.gfh_cfg_status(ctypes.byref(regs)), regs.irq), (5, 1))
+    wr("DL_OPEN", 125000)
+    c.eq("commit after the staged word is fixed", wr("DL_PLAYOUT", 31000), 0)
+    c.eq("ignored bits dropped", (wr("CAR1", 0xE0F0E000 | car_word(10, 2, 12)), regs.active[1]), (0, car_word(10, 2, 12)))
+    model.gfh_cfg_reset(ctypes.byref(regs))
+    wr("RATE", 7200)
+    c.eq("rate 7,200 for one carrier", (wr("CAR0", one), wr("BUCKET", 18000)), (0, 0))
+    c.eq("second carrier over the active shaper", wr("CAR1", one), 10)
+    c.eq("other groups keep their staged words", wr("ETH_TYPE", 0xFFFF1234), STAGED)
+    c.eq("a CAR_CFG write ignores staged Ethernet words", regs.active[CW.index("ETH_TYPE")], 0x88B5)
+
+    # Carrier changes: pending from slot s_w until the boundary into s_w + 3, modulo 5,120
+    model.gfh_cfg_reset(ctypes.byref(regs))
+    c.eq("unlocked write is never pending", (wr("CAR0", car_word(8, 1, 9)), model.gfh_cfg_status(ctypes.byref(regs))), (0, 0))
+    c.eq("locked write in slot 5,119", wr("CAR0", car_word(9, 1, 9), 1, 5119), 0)
+    c.eq("pending bit", model.gfh_cfg_status(ctypes.byref(regs)), 1 << 11)
+    c.eq("second write refused unchecked", wr("CAR0", car_word(300, 1, 9), 1, 1), RSN_PENDING)
+    c.eq("refusal in STATUS and IRQ", (model.gfh_cfg_status(ctypes.byref(regs)), regs.irq), (14 | 1 << 11, 1 << 10))
+    c.eq("refused write changes nothing", regs.active[0], car_word(9, 1, 9))
+    c.eq("other carrier goes on", wr("CAR1", car_word(4, 1, 9), 1, 1), 0)
+    c.eq("both pending", model.gfh_cfg_status(ctypes.byref(regs)), 3 << 11)
+    model.gfh_cfg_slot(ctypes.byref(regs), 2)
+    c.eq("clear at slot s_w + 3 only", model.gfh_cfg_status(ctypes.byref(regs)), 2 << 11)
+    c.eq("accepted once clear", wr("CAR0", car_word(10, 1, 9), 1, 2), 0)
+    c.eq("a rejected write starts nothing", (wr("CAR1", car_word(274, 1, 9), 1, 4), model.gfh_cfg_status(ctypes.byref(regs))), (1, 1 << 11 | 1))
+    model.gfh_cfg_slot(ctypes.byref(regs), 1)
+    c.eq("step back before s_w", model.gfh_cfg_status(ctypes.byref(regs)) >> 11, 1)
+    model.gfh_cfg_slot(ctypes.byref(regs), 100)
+    c.eq("step past s_w + 2", model.gfh_cfg_status(ctypes.byref(regs)) >> 11, 0)
+
+
 # RUN
 def main():
     c = Check()
@@ -379,6 +515,7 @@ def main():
         check_weights(model, m, c)
         check_playout(model, m, c, rng)
         check_uplink(model, m, c, rng)
+        check_config(model, c)
     for text in c.failures:
         print(f"model check failed: {text}")
     print(f"{c.count} model checks, {len(c.failures)} failed")

@@ -312,9 +312,9 @@ module gfh_tb_tests_time;
     expect_reg(A_ETH_SA_HI, 32'h0000_0200, "committed ETH_SA_HI");
     expect_reg(A_STATUS, 0, "accepted groups");
 
-    // IRQ_ENABLE holds the ten bits, IRQ_STATUS ignores writes of 1 to clear bits
+    // IRQ_ENABLE holds the eleven bits, IRQ_STATUS ignores writes of 1 to clear bits
     tb_top.u_env.reg_write(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_reg(A_IRQ_ENABLE, 32'h0000_03FF, "IRQ_ENABLE");
+    expect_reg(A_IRQ_ENABLE, 32'(1 << IRQ_W) - 1, "IRQ_ENABLE");
     tb_top.u_env.reg_write(A_IRQ_STATUS, 32'hFFFF_FFFF);
     expect_reg(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing");
     if (tb_top.irq !== 1'b0) tb_fail("o_irq high with no status bit set");
@@ -343,33 +343,39 @@ module gfh_tb_tests_time;
     tb_top.u_env.expect_counter(C_RX_FRAMES, 1, "counter next to a cleared one");
   endtask
 
-  // A rejected write reports its reason and changes nothing
+  // A configuration write whose outcome, STATUS and IRQ_STATUS are compared with the model. The
+  // reason names the rule the write is meant to break, so the test also fails if the model puts
+  // the write under another rule.
+  task automatic checked_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, int reason,
+                               logic [APB_ADDR_W-1:0] check_addr, string what);
+    int outcome;
+    /*verilator no_inline_task*/
+    tb_top.u_tests_csr.cfg_write(addr, data, outcome, what);
+    tb_top.u_tests_csr.cfg_compare(what, {addr, check_addr});
+    if (outcome != reason)
+      tb_fail($sformatf("%s: the model gives reason %0d, the test aims at %0d", what, outcome, reason));
+  endtask
+
+  // A rejected write changes no active value
   task automatic reject(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, int reason,
                         logic [APB_ADDR_W-1:0] check_addr, logic [31:0] check_value, string what);
-    logic [31:0] value;
-    logic [31:0] value_before;
     /*verilator no_inline_task*/
-    tb_top.u_env.reg_read(check_addr, value_before);
-    if (value_before !== check_value)
-      tb_info($sformatf(
-              "%s: 0x%05h holds %08h before the write, the test expected %08h",
-              what,
-              check_addr,
-              value_before,
-              check_value
-              ));
-    tb_top.u_env.reg_write(addr, data);
-    tb_top.u_env.expect_reason(reason, what);
-    irq_status(value);
-    if (!value[IRQ_CFG_REJECT]) tb_fail($sformatf("%s: CFG_REJECT not set", what));
-    tb_top.u_env.reg_write(A_IRQ_STATUS, 32'(1) << IRQ_CFG_REJECT);
-    expect_reg(check_addr, value_before, {what, ", active value"});
+    checked_write(addr, data, reason, check_addr, what);
+    expect_reg(check_addr, check_value, {what, ", active value"});
   endtask
 
   task automatic accept(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, string what);
     /*verilator no_inline_task*/
-    tb_top.u_env.reg_write(addr, data);
-    tb_top.u_env.expect_reason(RSN_NONE, what);
+    checked_write(addr, data, RSN_NONE, addr, what);
+  endtask
+
+  // A staged word, which the model must not check
+  task automatic stage(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+    int outcome;
+    /*verilator no_inline_task*/
+    tb_top.u_tests_csr.cfg_write(addr, data, outcome, "staged word");
+    if (outcome != M_CFG_STAGED)
+      tb_fail($sformatf("write of the staged word 0x%05h checked by the model", addr));
   endtask
 
   // EACH CONFIGURATION REJECT REASON
@@ -391,16 +397,16 @@ module gfh_tb_tests_time;
            "mant 7");
     reject(A_CAR_CFG1, tb_top.u_env.car_cfg_word(10, 4, 8, 17), RSN_RANGE, A_CAR_CFG1,
            32'h0908_1000, "mant 17");
-    tb_top.u_env.reg_write(A_ETH_MTU, 32'd1234);
+    stage(A_ETH_MTU, 32'd1234);
     reject(A_ETH_SA_HI, 32'h0, RSN_RANGE, A_ETH_MTU, 32'd1500, "mtu 1234");
-    tb_top.u_env.reg_write(A_ETH_MTU, 32'd1500);
-    tb_top.u_env.reg_write(A_WIN_DL_OPEN, 32'h0100_0000);
+    stage(A_ETH_MTU, 32'd1500);
+    stage(A_WIN_DL_OPEN, 32'h0100_0000);
     reject(A_WIN_DL_PLAYOUT, 32'd30000, RSN_RANGE, A_WIN_DL_OPEN, 32'd125000, "window 2^24");
-    tb_top.u_env.reg_write(A_WIN_DL_OPEN, 32'd125000);
-    reject(A_WIN_UL_GUARD, 32'h0100_0000, RSN_RANGE, A_WIN_UL_GUARD, 32'd1000, "guard 2^24");
-    tb_top.u_env.reg_write(A_SHAPER_RATE, 32'd0);
+    stage(A_WIN_DL_OPEN, 32'd125000);
+    reject(A_WIN_UL_GUARD, 32'h0100_0000, RSN_RANGE, A_WIN_UL_GUARD, 32'd2000, "guard 2^24");
+    stage(A_SHAPER_RATE, 32'd0);
     reject(A_SHAPER_BUCKET, 32'd18000, RSN_RANGE, A_SHAPER_RATE, 32'd20000, "rate 0");
-    tb_top.u_env.reg_write(A_SHAPER_RATE, 32'd20000);
+    stage(A_SHAPER_RATE, 32'd20000);
     reject(A_SHAPER_BUCKET, 32'd0, RSN_RANGE, A_SHAPER_BUCKET, 32'd18000, "bucket 0");
     reject(A_SHAPER_BUCKET, 32'd65536, RSN_RANGE, A_SHAPER_BUCKET, 32'd18000, "bucket 65,536");
 
@@ -415,45 +421,45 @@ module gfh_tb_tests_time;
     accept(A_CAR_CFG0, car0, "bring-up carrier");
 
     // DL_OPEN, and a staged bad word that persists after its rejection
-    tb_top.u_env.reg_write(A_WIN_DL_OPEN, 32'd210000);
+    stage(A_WIN_DL_OPEN, 32'd210000);
     reject(A_WIN_DL_PLAYOUT, 32'd30000, RSN_DL_OPEN, A_WIN_DL_OPEN, 32'd125000, "open 210 us");
     reject(A_WIN_DL_PLAYOUT, 32'd30000, RSN_DL_OPEN, A_WIN_DL_OPEN, 32'd125000,
            "staged open again");
-    tb_top.u_env.reg_write(A_WIN_DL_OPEN, 32'd125000);
+    stage(A_WIN_DL_OPEN, 32'd125000);
 
     // DL_LATENCY and DL_PLAYOUT
-    tb_top.u_env.reg_write(A_WIN_DL_CLOSE, 32'd35000);
+    stage(A_WIN_DL_CLOSE, 32'd35000);
     reject(A_WIN_DL_PLAYOUT, 32'd30000, RSN_DL_LATENCY, A_WIN_DL_CLOSE, 32'd40000,
            "close - playout 5 us");
-    tb_top.u_env.reg_write(A_WIN_DL_CLOSE, 32'd40000);
+    stage(A_WIN_DL_CLOSE, 32'd40000);
     reject(A_WIN_DL_PLAYOUT, 32'd12000, RSN_DL_PLAYOUT, A_WIN_DL_PLAYOUT, 32'd30000,
            "playout 12 us");
 
     // UL_TXWIN
-    tb_top.u_env.reg_write(A_WIN_UL_TXWIN, 32'd64000);
+    stage(A_WIN_UL_TXWIN, 32'd64000);
     reject(A_WIN_UL_GUARD, 32'd1000, RSN_UL_TXWIN, A_WIN_UL_TXWIN, 32'd55000, "txwin 64 us");
-    tb_top.u_env.reg_write(A_WIN_UL_TXWIN, 32'd55000);
+    stage(A_WIN_UL_TXWIN, 32'd55000);
 
     // BUCKET, RATE_LOW, RATE_HIGH
     reject(A_SHAPER_BUCKET, 32'd1000, RSN_BUCKET, A_SHAPER_BUCKET, 32'd18000, "bucket 1,000");
-    tb_top.u_env.reg_write(A_SHAPER_RATE, 32'd5000);
+    stage(A_SHAPER_RATE, 32'd5000);
     reject(A_SHAPER_BUCKET, 32'd18000, RSN_RATE_LOW, A_SHAPER_RATE, 32'd20000, "rate 5,000");
-    tb_top.u_env.reg_write(A_SHAPER_RATE, 32'd30000);
+    stage(A_SHAPER_RATE, 32'd30000);
     reject(A_SHAPER_BUCKET, 32'd18000, RSN_RATE_HIGH, A_SHAPER_RATE, 32'd20000, "rate 30,000");
-    tb_top.u_env.reg_write(A_SHAPER_RATE, 32'd20000);
+    stage(A_SHAPER_RATE, 32'd20000);
 
     // UL_OPEN, from open past the table and from close above open
-    tb_top.u_env.reg_write(A_WIN_UL_OPEN, 32'd500000);
+    stage(A_WIN_UL_OPEN, 32'd500000);
     reject(A_WIN_UL_GUARD, 32'd1000, RSN_UL_OPEN, A_WIN_UL_OPEN, 32'd125000, "UL open 500 us");
-    tb_top.u_env.reg_write(A_WIN_UL_OPEN, 32'd50000);
-    tb_top.u_env.reg_write(A_WIN_UL_CLOSE, 32'd60000);
+    stage(A_WIN_UL_OPEN, 32'd50000);
+    stage(A_WIN_UL_CLOSE, 32'd60000);
     reject(A_WIN_UL_GUARD, 32'd1000, RSN_UL_OPEN, A_WIN_UL_CLOSE, 32'd0, "UL close above open");
 
     // A CAR_CFG that the shaper cannot carry fails RATE_LOW
-    tb_top.u_env.reg_write(A_WIN_UL_OPEN, 32'd125000);
-    tb_top.u_env.reg_write(A_WIN_UL_CLOSE, 32'd0);
+    stage(A_WIN_UL_OPEN, 32'd125000);
+    stage(A_WIN_UL_CLOSE, 32'd0);
     accept(A_WIN_UL_GUARD, 32'd1000, "UL windows back");
-    tb_top.u_env.reg_write(A_SHAPER_RATE, 32'd7200);
+    stage(A_SHAPER_RATE, 32'd7200);
     accept(A_SHAPER_BUCKET, 32'd18000, "rate 7,200 for one carrier");
     reject(A_CAR_CFG1, tb_top.u_env.car_cfg_word(273, 4, 8, 9), RSN_RATE_LOW, A_CAR_CFG1,
            32'h0908_1000, "second carrier over the shaper");
@@ -468,11 +474,11 @@ module gfh_tb_tests_time;
     tb_top.u_env.power_on();
     accept(A_CAR_CFG0, tb_top.u_env.car_cfg_word(273, 4, 8, 9),
            "apb w CAR_CFG[0] prb=273 layers=4 ant=8 mant=9");
-    tb_top.u_env.reg_write(A_WIN_DL_OPEN, 32'd125000);
-    tb_top.u_env.reg_write(A_WIN_DL_CLOSE, 32'd40000);
+    stage(A_WIN_DL_OPEN, 32'd125000);
+    stage(A_WIN_DL_CLOSE, 32'd40000);
     accept(A_WIN_DL_PLAYOUT, 32'd30000,
            "apb w WIN_DL open_ns=125000 close_ns=40000 playout_ns=30000");
-    tb_top.u_env.reg_write(A_SHAPER_RATE, 32'd20000);
+    stage(A_SHAPER_RATE, 32'd20000);
     accept(A_SHAPER_BUCKET, 32'd18000, "apb w SHAPER rate_mbps=20000 bucket_bytes=18000");
     expect_reg(A_CAR_CFG0, tb_top.u_env.car_cfg_word(273, 4, 8, 9), "CAR_CFG0");
     expect_reg(A_WIN_DL_OPEN, 32'd125000, "WIN_DL_OPEN");
