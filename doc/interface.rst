@@ -270,13 +270,14 @@ base accounts for its own synchronizer latency, so "now" equals that position at
 APB4
 ~~~~
 
-PCLK is the core clock. Every access takes at least one wait state, so ``PREADY`` is low in the first
-cycle of the access phase. Register reads return data registered in the cycle ``PREADY`` is high. Weight
-accesses wait for a free cycle of the weight store and can take tens of cycles. ``PSLVERR`` is set with
-``PREADY`` for an unmapped or misaligned address, a write whose ``PSTRB`` is not all ones, a write to a
-read-only register, a commit target of 5,120 or more, a weight write or commit while a commit of
-that direction is pending, and a ``CAR_CFG`` write to a carrier whose previous change is pending. An access with ``PSLVERR`` changes nothing. A rejected configuration write
-ends without ``PSLVERR``, and its reason is in ``STATUS``. ``PPROT`` is ignored.
+PCLK is the core clock. Every access takes at least one wait state, so ``PREADY`` is low in the
+first cycle of the access phase. Register reads return data registered in the cycle ``PREADY`` is
+high. Weight accesses wait for a free cycle of the weight store. The register map gives the length
+of every access. ``PSLVERR`` is set with ``PREADY`` for an unmapped or misaligned address, a write
+whose ``PSTRB`` is not all ones, a write to a read-only register, a commit target of 5,120 or more,
+a weight write or commit while a commit of that direction is pending, and a ``CAR_CFG`` write to a
+carrier whose previous change is pending. An access with ``PSLVERR`` changes nothing. A rejected
+configuration write ends without ``PSLVERR``, and its reason is in ``STATUS``. ``PPROT`` is ignored.
 
 Framing
 -------
@@ -471,6 +472,13 @@ independent. Sections of one stream are taken in arrival order, and two that ove
 order: the first is accepted and the second rejected. An accepted section is in the table within
 4,000 cycles of its arrival while its stream has at most 64 sections queued.
 
+A rejected section leaves the table as it was. Its U-plane PRBs are received like any others, so those
+that an accepted section allocates are played once and the rest are counted in ``UNSCHEDULED`` (see
+"Play-out"). The receive checks come first, so a C-plane message whose PRB range or width does not fit
+its carrier is dropped there as ``MALFORMED``. ``DL_REJ_RANGE`` and ``UL_REJ_RANGE`` count only a
+section whose slot gets another carrier configuration between the two checks, from a ``CAR_CFG`` write
+in the few cycles between them.
+
 U-plane reception
 ~~~~~~~~~~~~~~~~~
 
@@ -480,9 +488,13 @@ counter that applies:
 
 - the block is locked, and the frame arrived at or after air(m) − open (else ``EARLY``);
 - the frame arrived at or before air(m) − close (else ``LATE``);
-- m is one of the 6 symbols from the play-out head on, and its ring slot is not still held by another
-  symbol, for example one that completed late (else ``EARLY``);
+- m is one of the 6 symbols from the play-out head on (else ``EARLY``);
 - the PRB has not been kept already for symbol m (else ``DUPLICATE``).
+
+The play-out head is the oldest symbol whose ring slots have not been freed (see "Play-out"). A
+symbol that completes late keeps the head, so a PRB of the symbol 6 after it is early by the third
+rule. A ring slot therefore never holds another symbol when m is inside the 6, and the design checks
+this with an assertion rather than a separate rule.
 
 U-plane data may arrive before the section that names it, in any order within the window. What is
 played is decided at play-out time.
