@@ -42,8 +42,9 @@ Testbench
        check this with a virtual bucket over all intervals, and report the largest 2 us window.
    * - Assertions
      - AXI4-Stream stability and no gaps inside a packet on radio TX and MAC TX, ``tkeep`` shape,
-       radio RX ``tready``, two APB wait states, nothing presented during a reset, one-cycle
-       strobe, known control outputs after reset.
+       radio RX ``tready``, two APB wait states, ``PREADY`` low for at most 29 cycles of any
+       access, nothing presented during a reset, one-cycle strobe, known control outputs after
+       reset.
 
 The PPS input is asynchronous, so we allow the strobe and ``TIME_CYCLE`` to differ by one cycle from
 the testbench's time. Tests keep their frames at least 2 us inside every window edge, because the
@@ -80,9 +81,10 @@ Tests
        0. ``IRQ_STATUS`` write-1-to-clear. Commit register read-back. Counters clear on write.
      - register map
    * - ``csr_reject``
-     - Each reject reason from 1 to 12 (4 is never reported), from a write that breaks only that
-       rule. ``STATUS.REASON``, ``IRQ_STATUS.CFG_REJECT``, no active value changed, and a staged bad
-       word rejected again at the next commit.
+     - Each reject reason from 1 to 12 (4 is not used), from a write that breaks only that rule.
+       ``STATUS`` and ``IRQ_STATUS.CFG_REJECT`` match the model's configuration check, which must
+       also name the rule the write aims at. No active value changes, and a staged bad word is
+       rejected again at the next commit.
      - configuration checks
    * - ``csr_bringup``
      - The bring-up commands of the requirements are accepted and read back.
@@ -99,6 +101,30 @@ Tests
        and ``COMMIT_ERR``. Reads and the UL direction go on. The commit applies at its boundary, and
        one aimed at a passed slot applies at the next boundary with ``DL_LATE_COMMIT``.
      - beam commit
+   * - ``csr_car_pending``
+     - Locked, a ``CAR_CFG0`` change is pending in ``STATUS``. A second write, and a bad one, end
+       with ``PSLVERR``, reason 14 and ``IRQ_STATUS.CAR_PENDING`` (and ``o_irq`` when enabled) and
+       change nothing, while carrier 1 is written. A step into slot s_w + 2 keeps the change
+       pending, the boundary into s_w + 3 ends it and the same write is then accepted. A step past
+       s_w + 2 ends a change at once. Every write is compared with the model.
+     - carrier changes
+   * - ``csr_random``
+     - 2,000 checked writes on a fixed seed over both carriers and every group and commit word,
+       with staged words left out at random and fields drawn at and around every rule's limit
+       (nanoseconds next to each cycle limit, PRB counts where the model's outcome changes, rate
+       and bucket against the load and largest frame, invalid values). Each write's ``PSLVERR``,
+       ``STATUS``, ``IRQ_STATUS.CFG_REJECT`` and the read-back active values match the model,
+       and every reason code is reached at least 8 times. Then 48 ``CAR_CFG`` writes while locked,
+       next to the boundaries that end pending changes and across forward steps. Every access
+       length is checked against the register map.
+     - configuration checks, carrier changes
+   * - ``csr_access_bound``
+     - Both carriers at 273 PRBs with full-band DL and UL sections on all 8 streams. Right after a
+       carrier change becomes pending, and while play-out and capture both run, accesses to every
+       configuration group, DL and UL weights, commit, status, interrupt, counter and time
+       registers repeat for 8,000 cycles. Each access length is checked against its row of the
+       register map, and the uplink packets are compared as in ``ul_basic``.
+     - APB access bound
    * - ``dl_basic``
      - Bring-up, weights of 4 beams committed, C-plane then U-plane for 2 symbols, 4 layers.
      - downlink path
@@ -142,6 +168,14 @@ Tests
        exact, carrier 0 leads in each symbol period, and nothing is dropped, early, late, missing,
        unscheduled or underrun.
      - both carriers
+   * - ``dl_small_frames``
+     - Both carriers at 273 PRBs, 4 layers and 9-bit BFP, with 64 DL sections of 14 symbols per
+       stream (17 of 5 PRBs and 47 of 4, placed at random). Every symbol of the slot gets one
+       U-plane frame per section, 512 frames shuffled over carriers, layers and sections and sent
+       back to back at line rate from 2 to 3 us after its window opens, with the slot's C-plane in
+       front of the first burst. Nothing is dropped, rejected, missing, unscheduled or underrun, and
+       every carrier-symbol is exact.
+     - small frames at full load
    * - ``dl_cplane_burst``
      - 16 full-band 14-symbol sections (DL and UL of all 8 streams) back to back at line rate, amid
        the first symbol's U-plane of both carriers. No ingress drop, no C-plane drop, no
@@ -178,6 +212,21 @@ Tests
    * - ``dl_step_backward``
      - A 40 us backward step after a symbol played. It is not played again.
      - DR7
+   * - ``dl_sect_reject``
+     - Carrier at 273 PRBs. Among good sections of two layers, sections that share one PRB with an
+       accepted one at either edge, lie inside or around it, or overlap it in one of their two
+       symbols are rejected, and the two next to it are taken. A PRB range past 273 is malformed.
+       Sections for slots outside the table and one after its close are rejected. After each
+       section the reject counters and ``IRQ_STATUS.SECT_REJECT`` match the model. The accepted
+       PRBs play exactly, and the U-plane PRBs of the rejected sections count ``UNSCHEDULED``.
+     - section checks, overlapping sections of one stream
+   * - ``dl_commit_race``
+     - ``BEAM_COMMIT`` writes completing at every cycle from 3 before to 3 after the DL boundary of
+       their target slot, timed from the symbol strobe and confirmed at ``PREADY``. Old and new rows
+       differ in every antenna. Symbol 0 of the target and the next slot is exact, and
+       ``STATUS`` pending and ``DL_LATE_COMMIT`` follow the model. Forward time steps skip the idle
+       part of each slot.
+     - corner case commit racing the boundary
    * - ``ul_basic``
      - UL C-plane through the MAC, UL weights committed, capture and 6 packets compared with the
        model.
@@ -208,6 +257,15 @@ Tests
        window, exact, with no drop. The time from each symbol's last RE on radio RX to the end of its
        last frame on MAC TX is printed and must stay within 30 us.
      - both carriers, uplink completion
+   * - ``ul_small_frames``
+     - The sectioning of ``dl_small_frames`` as 64 UL sections of 14 symbols per stream, with the
+       bring-up windows and shaper and both carriers at full allocation on radio RX, so every symbol
+       sends 512 packets of 4 or 5 PRBs. Each stream's section at the top of the band arrives first,
+       so its packets wait for the carrier's last PRB. Every packet leaves in its window, exact, with
+       consecutive IDs. The test prints the symbol's wire bytes (88,800 with the per-frame overhead, 99.6% of a
+       symbol at 20 Gb/s), each symbol's completion, checked against 30 us, and the largest 2 us
+       burst against rate × interval + bucket.
+     - small frames at full load, uplink completion, burst bound
    * - ``ul_mtu_split``
      - Sections of 120, 60 and 50 PRBs split at the 1,500-byte MTU.
      - corner case MTU split
@@ -227,6 +285,16 @@ Tests
      - A 20 us backward step while packets are queued. Nothing is sent twice, discards are
        counted.
      - review case on capture after a backward step
+   * - ``ul_sect_reject``
+     - The section cases of ``dl_sect_reject`` on the UL C-plane. The accepted sections leave as 15
+       exact packets, and no PRB of a rejected section is sent.
+     - section checks, uplink
+   * - ``ul_commit_race``
+     - The offsets of ``dl_commit_race`` for ``UL_BEAM_COMMIT`` against the UL boundary, taken as
+       the first radio RX beat of symbol 0. A monitor checks that beat's cycle. The packets of
+       symbol 0 of the target and the next slot are exact, and ``UL_LATE_COMMIT`` follows the
+       model.
+     - corner case commit racing the boundary, uplink
    * - ``reset_mac_traffic``
      - MAC-domain reset in the middle of a received frame while uplink jumbo frames leave. An APB
        access and a received frame in the first cycle after it. IDs restart at 0 and stay

@@ -193,6 +193,10 @@ int gfh_model_weight_commit(gfh_model_t *m, int dir, uint32_t slot) {
 
 int gfh_model_commit_pending(gfh_model_t *m, int dir) { return m->ws[dir].pending; }
 
+int gfh_model_commit_in_time(uint32_t done, uint32_t boundary) {
+  return gfh_time_diff(done, boundary) < 0;
+}
+
 int gfh_model_boundary(gfh_model_t *m, int dir, uint32_t slot) {
   wstore_t *w = &m->ws[dir];
   int c;

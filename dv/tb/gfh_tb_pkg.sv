@@ -13,6 +13,10 @@ package gfh_tb_pkg;
   // and register time checks allow one cycle either way.
   localparam int TIME_TOL = 1;
 
+  // Longest time PREADY stays low in the access phase of any APB access, from the register map's
+  // section "Access"
+  localparam int APB_PREADY_LOW_MAX = 29;
+
   typedef byte unsigned bytes_t[$];
   typedef bit [BEAT_W-1:0] beat_t;
 

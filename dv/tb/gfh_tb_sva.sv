@@ -109,6 +109,19 @@ module gfh_tb_sva
     i_psel && !i_penable ##1 i_psel && i_penable |-> !i_pready ##1 !i_pready)
   else tb_fail("APB access completed with fewer than two wait states");
 
+  // PREADY-low cycles of the access in progress
+  int apb_low = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !(i_psel && i_penable) || i_pready) apb_low <= 0;
+    else apb_low <= apb_low + 1;
+  end
+
+  a_apb_access_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && !i_pready |-> apb_low < APB_PREADY_LOW_MAX)
+  else tb_fail($sformatf("APB PREADY low for more than %0d cycles of an access", APB_PREADY_LOW_MAX));
+
   a_apb_reset :
   assert property (@(posedge i_clk) !i_rst_n && core_low >= 2 |-> !i_pready)
   else tb_fail("APB PREADY high during core reset");
