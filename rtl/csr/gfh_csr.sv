@@ -135,6 +135,7 @@ module gfh_csr
   logic cfg_start_r;
   logic cfg_done;
   logic cfg_checked;
+  logic cfg_plain;
   reason_e cfg_reason;
   logic [31:0] cfg_rd_data;
   logic pos_start_r;
@@ -200,7 +201,7 @@ module gfh_csr
                 if (car_refused) begin
                   error_r <= 1'b1;
                   car_error_r <= 1'b1;
-                end else begin
+                end else if (!cfg_plain) begin
                   cfg_start_r <= 1'b1;
                   state_r <= ST_CONFIG;
                 end
@@ -262,7 +263,9 @@ module gfh_csr
       .o_done   (cfg_done),
       .o_checked(cfg_checked),
       .o_reason (cfg_reason),
-      .i_apply  (done_write && reg_r == R_CONFIG),
+      .i_apply  (done_write && reg_r == R_CONFIG && !cfg_plain),
+      .o_plain  (cfg_plain),
+      .i_stage  (done_write && reg_r == R_CONFIG && cfg_plain),
       .o_rd_data(cfg_rd_data),
       .o_cfg    (o_cfg),
       .o_car    (car_sched)

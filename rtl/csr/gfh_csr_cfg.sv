@@ -14,6 +14,8 @@ module gfh_csr_cfg
     output logic                          o_checked,  // a group commit was checked
     output reason_e                       o_reason,
     input  logic                          i_apply,    // cycle in which the access ends
+    output logic                          o_plain,    // i_word is staged without conversion
+    input  logic                          i_stage,    // last cycle of a plain word write
     output logic           [        31:0] o_rd_data,
     output cfg_t                          o_cfg,
     output car_cfg_sched_t [NCARRIER-1:0] o_car
@@ -77,6 +79,10 @@ module gfh_csr_cfg
     else return WIN_IDX_W'(word - W_UL_OPEN + WORD_W'(UL_OPEN_IDX));
   endfunction
 
+  function automatic logic is_plain(input logic [WORD_W-1:0] word);
+    return word inside {W_ETH_TYPE, W_ETH_MTU, W_DA_LO, W_DA_HI, W_SA_LO};
+  endfunction
+
   function automatic logic [WORD_W-1:0] car_word_index(input int c);
     return (c == 0) ? W_CAR0 : W_CAR1;
   endfunction
@@ -133,10 +139,8 @@ module gfh_csr_cfg
             end else if (i_word == W_RATE) begin
               rate_start_r <= 1'b1;
               state_r <= C_CONVERT;
-            end else if (i_word inside {W_CAR0, W_CAR1, W_BUCKET, W_SA_HI}) begin
-              state_r <= C_CHECK;
             end else begin
-              state_r <= C_HOLD;
+              state_r <= C_CHECK;
             end
           end
         end
@@ -171,6 +175,7 @@ module gfh_csr_cfg
 
   assign o_done = state_r == C_HOLD;
   assign o_checked = checked_r;
+  assign o_plain = is_plain(i_word);
   assign o_reason = reason_r;
 
   // CONVERSIONS
@@ -248,7 +253,7 @@ module gfh_csr_cfg
         stage_rate_r <= rate_in;
         stage_inc_r  <= rate_inc;
       end
-      if (state_r == C_IDLE && i_start) begin
+      if ((state_r == C_IDLE && i_start) || i_stage) begin
         unique case (i_word)
           W_BUCKET: begin
             stage_bucket_r <= (i_wdata[31:BUCKET_W] != '0) ? (BUCKET_W + 1)'(1 << BUCKET_W) :
@@ -473,6 +478,16 @@ module gfh_csr_cfg
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == C_IDLE)
   else $error("gfh_csr_cfg: write started while busy");
+
+  // Plain words bypass the sequence, so the CSR ends their access without it
+  a_plain_no_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !is_plain(i_word))
+  else $error("gfh_csr_cfg: plain word sent through the sequence");
+
+  a_plain_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_stage |-> is_plain(i_word) && state_r == C_IDLE)
+  else $error("gfh_csr_cfg: staged word written during a sequence");
 
   a_word_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != C_IDLE) |-> $stable(
