@@ -1,0 +1,27 @@
+[tasks]
+bound
+settings
+
+[options]
+bound: mode prove
+bound: depth 8
+settings: mode bmc
+settings: depth 24
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+bound: read_slang -F rtl/common/common.f -F rtl/txsched/txsched.f shaper_bound.sv --top gfh_shaper_formal
+settings: read_slang -D GFH_FREE_SETTINGS -F rtl/common/common.f -F rtl/txsched/txsched.f shaper_bound.sv --top gfh_shaper_formal
+prep -top gfh_shaper_formal
+cutpoint w:u_sched.win_valid w:u_sched.win_stream w:u_sched.win_key w:u_sched.win_gen
+cutpoint w:u_sched.c6_late_r
+cutpoint w:u_sched.head w:u_sched.gen w:u_sched.pkt_start w:u_sched.pkt_num w:u_sched.pkt_len w:u_sched.pkt_beats
+opt_clean
+
+[files]
+rtl/common ../rtl/common
+rtl/txsched ../rtl/txsched
+shaper_bound.sv
