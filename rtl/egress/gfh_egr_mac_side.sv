@@ -223,6 +223,34 @@ module gfh_egr_mac_side
   a_no_underrun :
   assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n) gap_age < 4)
   else $error("gfh_egr_mac_side: frame ran dry without a core reset");
+
+  // A frame that completes without the error flag carries, in the ID byte of its beat 2, one
+  // more than the last completed frame of its stream, and 0 first after a MAC-domain reset.
+  logic [ NSTREAM-1:0][SEQ_W-1:0] id_expect_r;
+  logic [         3:0]            id_beat_r;  // beats of the frame on the port taken, saturating
+  logic                           id_high_r;  // the ID byte is in lane 4
+  logic [   SEQ_W-1:0]            id_seen_r;
+
+  always_ff @(posedge i_mac_clk) begin
+    if (load_beat && i_xf_beat.stamp) id_high_r <= i_xf_beat.stamp_high;
+    if (!i_mac_rst_n) begin
+      id_expect_r <= '0;
+      id_beat_r   <= '0;
+    end else if (o_tx_tvalid && i_tx_tready) begin
+      id_beat_r <= o_tx_tlast ? '0 : id_beat_r + ((id_beat_r == '1) ? 4'd0 : 4'd1);
+      if (id_beat_r == 4'(STAMP_BEAT)) begin
+        id_seen_r <= id_high_r ? o_tx_tdata[8*HIGH_LANE+:8] : o_tx_tdata[7:0];
+      end
+      if (o_tx_tlast && !o_tx_tuser) id_expect_r[out_stream_r] <= id_expect_r[out_stream_r] + 1'b1;
+    end
+  end
+
+  a_id_consecutive :
+  assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n)
+    o_tx_tvalid && i_tx_tready && o_tx_tlast && !o_tx_tuser |->
+      (id_beat_r > 4'(STAMP_BEAT)) && (id_seen_r == id_expect_r[out_stream_r]))
+  else $error("gfh_egr_mac_side: ID %0d of stream %0d, expected %0d", id_seen_r, out_stream_r,
+              id_expect_r[out_stream_r]);
 `endif
 
 endmodule

@@ -2,7 +2,9 @@
 module gfh_dl_jb
   import gfh_pkg::*;
   import gfh_jb_pkg::*;
-(
+#(
+    parameter int unsigned NPRB_MAX = gfh_pkg::NPRB_MAX
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -126,7 +128,9 @@ module gfh_dl_jb
   assign o_wr_ready = run_r && !stall;
   assign take = i_wr_valid && o_wr_ready;
 
-  gfh_jb_window u_window (
+  gfh_jb_window #(
+      .NPRB_MAX(NPRB_MAX)
+  ) u_window (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_advance(!stall),
@@ -579,6 +583,128 @@ module gfh_dl_jb
       for (int s = 0; s < NSTREAM; s++) begin
         if (!tag_valid_r[r] && (vbit_r[s][r] != '0)) untagged_bits[r] = 1'b1;
       end
+    end
+  endfunction
+
+  // RING LAYOUT
+  function automatic logic ring_layout_ok();
+    ring_layout_ok = (int'(head_pos_r) < JB_RING) && (int'(head_r) < SYM_PER_PERIOD);
+    for (int k = 0; k < JB_RING; k++) begin
+      if (ring_sym_r[ring_add(head_pos_r, RING_W'(k))] != sym_add(head_r, sym_idx_t'(k))) begin
+        ring_layout_ok = 1'b0;
+      end
+    end
+  endfunction
+
+  a_ring_layout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_layout_ok())
+  else $error("gfh_dl_jb: ring slots do not serve the 6 symbols from head %0d", head_r);
+
+  // BITMAP
+  // Accepted PRBs of the symbol that each ring slot serves, kept apart from the valid bits. A
+  // slot's record empties when the slot starts to serve another symbol.
+  localparam int unsigned WRITE_BOUND = 6;  // cycles from a third word queued to its write
+  localparam int unsigned AGE_W = 3;
+
+  logic     [NSTREAM-1:0][JB_RING-1:0][NPRB_MAX-1:0] kept_ref_r;
+  logic     [NSTREAM-1:0][JB_RING-1:0][NPRB_MAX-1:0] kept_now;
+  sym_idx_t [JB_RING-1:0]                            kept_sym_r;
+
+  always_comb begin
+    for (int s = 0; s < NSTREAM; s++) begin
+      for (int r = 0; r < JB_RING; r++) begin
+        kept_now[s][r] = (head_valid_r && (kept_sym_r[r] == ring_sym_r[r])) ? kept_ref_r[s][r] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kept_sym_r <= ring_sym_r;
+    if (!i_rst_n) begin
+      for (int s = 0; s < NSTREAM; s++) kept_ref_r[s] <= '0;
+    end else begin
+      kept_ref_r <= kept_now;
+      if (fire && first_word && accept) kept_ref_r[q_word_r.stream][hit_pos][q_word_r.prb] <= 1'b1;
+    end
+  end
+
+  // A PRB in its window and ring is kept exactly when it was not kept already for its symbol.
+  a_keep_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire && first_word |-> accept == (
+      !q_early_r && !q_late_r && (slot_hit != '0) &&
+      !kept_now[q_word_r.stream][hit_pos][q_word_r.prb]))
+  else $error("gfh_dl_jb: PRB %0d of symbol %0d stream %0d judged wrong", q_word_r.prb,
+              q_word_r.sym_idx, q_word_r.stream);
+
+  // Valid bits belong to PRBs kept for the symbol that their slot serves.
+  function automatic logic valid_kept_ok();
+    valid_kept_ok = 1'b1;
+    for (int s = 0; s < NSTREAM; s++) begin
+      if ((vbit_r[s] & ~kept_now[s]) != '0) valid_kept_ok = 1'b0;
+    end
+  endfunction
+
+  a_valid_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_kept_ok())
+  else $error("gfh_dl_jb: valid bit of a PRB not kept for its symbol");
+
+  // The third word of a kept PRB is written within WRITE_BOUND cycles of being queued, and its
+  // valid bit is set in the next cycle while its slot still serves its symbol.
+  logic [NSTREAM-1:0]                                   expect_set_r;
+  logic [NSTREAM-1:0][ RING_W-1:0]                      expect_pos_r;
+  logic [NSTREAM-1:0][  PRB_W-1:0]                      expect_prb_r;
+  logic [NSTREAM-1:0]                                   expect_seen;
+  logic [NSTREAM-1:0][        2:0]                      wait_count_r;
+  logic [NSTREAM-1:0][WR_FIFO_DEPTH-1:0][AGE_W-1:0]     wait_age_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NSTREAM; s++) begin
+      expect_set_r[s] <= i_rst_n && done_r[s] && (ring_sym_r[done_pos_r[s]] == done_sym_r[s]) &&
+          kept_now[s][done_pos_r[s]][done_prb_r[s]] && !slot_clear[done_pos_r[s]];
+      expect_pos_r[s] <= done_pos_r[s];
+      expect_prb_r[s] <= done_prb_r[s];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NSTREAM; s++) expect_seen[s] = vbit_r[s][expect_pos_r[s]][expect_prb_r[s]];
+  end
+
+  a_written_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (expect_set_r & ~expect_seen) == '0)
+  else $error("gfh_dl_jb: written PRB not valid");
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NSTREAM; s++) begin
+      logic [WR_FIFO_DEPTH-1:0][AGE_W-1:0] ages;
+      logic [2:0] count;
+      ages  = wait_age_r[s];
+      count = wait_count_r[s];
+      for (int e = 0; e < WR_FIFO_DEPTH; e++) begin
+        if (ages[e] != '1) ages[e] = ages[e] + 1'b1;
+      end
+      if (bank_done[s] && (count != '0)) begin
+        for (int e = 0; e < WR_FIFO_DEPTH - 1; e++) ages[e] = ages[e+1];
+        count = count - 1'b1;
+      end
+      if (bank_push[s] && bank_word.last) begin
+        ages[count[1:0]] = '0;
+        count = count + 1'b1;
+      end
+      if (!i_rst_n) wait_count_r[s] <= '0;
+      else wait_count_r[s] <= count;
+      wait_age_r[s] <= ages;
+    end
+  end
+
+  a_write_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_bound_ok())
+  else $error("gfh_dl_jb: third word of a PRB not written within %0d cycles", WRITE_BOUND);
+
+  function automatic logic wait_bound_ok();
+    wait_bound_ok = 1'b1;
+    for (int s = 0; s < NSTREAM; s++) begin
+      if ((wait_count_r[s] != '0) && (int'(wait_age_r[s][0]) >= WRITE_BOUND)) wait_bound_ok = 1'b0;
     end
   endfunction
 `endif

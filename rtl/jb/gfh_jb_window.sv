@@ -1,7 +1,9 @@
 // Reception window test of DL U-plane words, with the air time taken from the symbol index.
 module gfh_jb_window
   import gfh_pkg::*;
-(
+#(
+    parameter int unsigned NPRB_MAX = gfh_pkg::NPRB_MAX
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_advance,

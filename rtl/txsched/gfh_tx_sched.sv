@@ -331,7 +331,8 @@ module gfh_tx_sched
     c6_slack_r <= c5_slack_r;
     c6_head_same_r <= (gen[c5_stream_r] == c5_gen_r);
     c6_late_r <= dtime_t'({1'b0, c5_cycles_r}) > c5_slack_r;
-    c6_room_r <= (avail >= AVAIL_W'({c5_beats_r, 3'b000})) &&
+    // Compare signed, because a bucket write below the bytes in flight leaves avail negative
+    c6_room_r <= (avail >= $signed(AVAIL_W'({c5_beats_r, 3'b000}))) &&
         (i_store_free >= (FRAME_LEN_W + 1)'(c5_grant_r.length));
   end
 
@@ -490,6 +491,64 @@ module gfh_tx_sched
   a_one_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant && drop))
   else $error("gfh_tx_sched: grant and drop together");
+
+  // Departures of every interval of n cycles stay within rate x (n - 1) + bucket. A bucket of
+  // the set rate and depth, full after reset and after a change of the setting, pays for each
+  // departed beat and never runs dry.
+  localparam int unsigned BURST_W = 16 + 24 + 2;
+  localparam int unsigned BURST_SHIFT = 24 + 3;
+
+  typedef logic signed [BURST_W-1:0] burst_t;
+  typedef logic signed [BURST_W+7:0] margin_t;
+
+  burst_t      burst_depth;
+  burst_t      burst_fill;
+  burst_t      burst_room_r;
+  logic [27:0] burst_inc_r;
+  logic [15:0] burst_bucket_r;
+  logic [ 1:0] burst_departed_r;
+  logic [ 2:0] burst_settle_r;  // cycles since the setting changed, saturating
+  margin_t     margin;
+  margin_t     margin_need;
+  logic signed [AVAIL_W-1:0] avail_seen_r;
+
+  assign burst_depth = burst_t'({i_cfg.bucket_bytes, 24'd0});
+  assign burst_fill  = burst_room_r + burst_t'(i_cfg.shaper_inc);
+
+  always_ff @(posedge i_clk) begin
+    burst_inc_r      <= i_cfg.shaper_inc;
+    burst_bucket_r   <= i_cfg.bucket_bytes;
+    burst_departed_r <= i_departed_beats;
+    if (!i_rst_n || (i_cfg.shaper_inc != burst_inc_r) || (i_cfg.bucket_bytes != burst_bucket_r))
+    begin
+      burst_room_r   <= burst_depth;
+      burst_settle_r <= '0;
+    end else begin
+      burst_room_r <= ((burst_fill >= burst_depth) ? burst_depth : burst_fill) -
+          (burst_t'(burst_departed_r) <<< BURST_SHIFT);
+      if (burst_settle_r != '1) burst_settle_r <= burst_settle_r + 3'd1;
+    end
+  end
+
+  a_burst_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_room_r >= 0)
+  else $error("gfh_tx_sched: departures past rate x interval + bucket");
+
+  // A grant needs tokens for its beats on top of those in flight. The decision sees the shaper
+  // two cycles late, which only errs on the safe side while the setting holds.
+  assign margin = margin_t'(u_shaper.tokens_r) - (margin_t'(u_shaper.inflight_r) <<< BURST_SHIFT);
+  assign margin_need = margin_t'(c6_beats_r) <<< BURST_SHIFT;
+
+  a_grant_covered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant && (burst_settle_r >= 3'd4) |-> margin >= margin_need)
+  else $error("gfh_tx_sched: grant without tokens for its beats");
+
+  always_ff @(posedge i_clk) avail_seen_r <= avail;
+
+  a_grant_not_in_debt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> avail_seen_r >= 0)
+  else $error("gfh_tx_sched: grant while the tokens were below the bytes in flight");
 `endif
 
 endmodule
