@@ -14,7 +14,7 @@ copy of every row.
 Multiply-accumulate cell
 ------------------------
 
-The cell has four register stages and no valid or reset. At the 1.628 ns period a stage holds about
+The cell has five register stages and no valid or reset. At the 1.628 ns period a stage holds about
 one 32-bit add, not a whole 16 × 16 multiply, so we split the weight into a signed high byte and an
 unsigned low byte and register the two shorter partial products first.
 
@@ -24,6 +24,9 @@ unsigned low byte and register the two shorter partial products first.
    * - Stage
      - Work
      - Width
+   * - 0
+     - operand registers, the weight once and the sample once per partial multiplier
+     - 32 bits, 8 × 16 bits
    * - 1
      - eight partial products, sample × low byte and sample × high byte for each of the four products
      - 25 and 24 bits
@@ -38,8 +41,15 @@ unsigned low byte and register the two shorter partial products first.
      - 36 bits
 
 Stages 2 to 4 each hold one add of 32 to 36 bits. C is added in the last stage and must arrive
-``CMAC_LAT`` − 1 = 3 cycles after the operands. A chain of cells then needs a skew of one cycle per stage
+``CMAC_LAT`` − 1 = 4 cycles after the operands. A chain of cells then needs a skew of one cycle per stage
 between neighbours, which both units build in front of the chain.
+
+Each of the eight partial multipliers has its own copy of the sample in stage 0. A single sample
+register per chain stage drives the 16 partial multipliers of its four cells through a buffer tree,
+and the partial products then miss setup at the slow corner. The copies sit in an ``always_ff`` block
+with the ``keep`` attribute, because Yosys merges flops that have the same input, and a ``keep`` on
+the variable does not stop it. The weight register needs no copies, because each weight drives one
+cell only.
 
 36 bits hold eight full-scale products (two beats of four lanes) plus the rounding bias, and no
 partial sum can wrap. An elaboration check enforces this against ``ACC_W``.
@@ -73,7 +83,8 @@ The unit never stalls and carries ``i_user`` alongside the data.
    * - ``o_y[k]``
      - output RE of lane k, ``BF_LAT`` = 9 cycles after ``i_valid``
 
-The latency is the input register (1), the skew of the last layer (3), the cell (4) and the output stage (1).
+The latency is the skew of the last layer (3), the cell with its operand registers (5) and the output
+stage (1).
 
 Uplink combiner
 ---------------
@@ -97,7 +108,7 @@ carries the bias 2^14, so the bias is added once per subcarrier.
    * - ``o_user``
      - ``i_user`` of the second beat
    * - Latency
-     - ``COMB_LAT`` = 10 cycles from the second beat: input register 1, skew 3, cell 4, pair sum 1, rounding 1
+     - ``COMB_LAT`` = 10 cycles from the second beat: skew 3, cell 5, pair sum 1, rounding 1
 
 Assertions check that first and second beats alternate.
 
@@ -145,11 +156,38 @@ slot s, a pending commit is applied when slot_sub(s, t) < 2,560. All dirty entri
 committed and clear dirty in that one cycle, and ``o_late_evt`` pulses in the next cycle if s ≠ t. A
 target passed by a late write or a time step therefore applies at the next boundary, late.
 
+The specification places the boundary in the cycle in which play-out of symbol 0 starts ("now"
+reaches air − playout) or capture of symbol 0 starts (the first beat of the packet on radio RX). The
+consumers raise ``i_boundary`` later than that, because the start has to be detected first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Source of ``i_boundary``
+     - ``BOUNDARY_LAT``
+   * - DL
+     - play-out, one cycle after its four-stage start compare
+     - ``PLAYOUT_BOUNDARY_LAT`` = 5
+   * - UL
+     - capture, after the input register and the two decision stages
+     - ``CAPTURE_BOUNDARY_LAT`` = 4
+
+A commit request therefore counts as pending for the boundary check only ``BOUNDARY_LAT`` cycles after
+it set the pending flag. A commit whose APB write completes in cycle C is applied at a boundary in
+cycle B exactly when C < B, which is the rule of the specification. The pending flag itself rises in
+the cycle after the request, so weight writes and a second commit are refused from then on.
+
 Note the following about the boundary cycle:
 
-- A commit request in the same cycle as a boundary is not yet pending, so the next boundary judges it.
-- A consumer read requested in the boundary cycle still sees the old selection. Play-out issues its
-  first weight read of a slot seven cycles after the boundary pulse.
+- A consumer read requested in the ``i_boundary`` cycle still sees the old selection. Play-out issues
+  its first weight read of a slot seven cycles after ``i_boundary``, and capture three cycles after it,
+  so the first PRBs of symbol 0 read the new selection.
+- The last weight read of the slot before is issued well before ``i_boundary`` in both directions,
+  because a symbol's last PRB is fetched before its last beat.
+- If play-out holds the start of symbol 0 back (four symbols still at the radio port, or a rebase),
+  ``i_boundary`` comes later than five cycles after the start time, and commits completing in between
+  still apply at that boundary.
 - The CSR refuses weight writes and a second commit while a commit is pending. Assertions check this,
   so a flip never meets a shadow write in progress.
 
@@ -161,5 +199,11 @@ and the combiner bit-exact with the C model, with corner and full-scale operands
 cycles between beats and a reset with beats in flight. The weight store has no testbench of its own.
 The top-level tests ``dl_beam_partial``, ``dl_beam_after_reset``, ``dl_beam_uncommitted``,
 ``csr_commit_pending``, ``dl_commit_first_symbol``, ``ul_commit_first_symbol`` and ``dl_commit_step``
-check its copy and commit rules through the ports. Synthesis with timing (``make synth``) has not been
-run for these units, and their timing rests on the one-add-per-stage structure.
+check its copy and commit rules through the ports, and ``dl_commit_race`` and ``ul_commit_race`` check
+a commit completing at every cycle from 3 before to 3 after the boundary.
+
+``make synth`` times both chains at the slow corner. They still miss setup by up to 50 ps, on paths
+from an operand register through the 16 × 8 partial multiply of stage 1, which takes about 1.5 ns as
+mapped. The figures are in "Synthesis and timing". The next step would split the weight into three
+parts, so that stage 1 multiplies by at most six bits and stage 2 adds three partial products. It keeps
+the latency and has not been tried.

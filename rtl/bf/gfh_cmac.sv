@@ -4,7 +4,7 @@ module gfh_cmac
 (
     input  logic                    i_clk,
     input  logic        [ RE_W-1:0] i_a,     // sample, I low
-    input  logic        [ RE_W-1:0] i_w,     // weight, I low
+    input  logic        [ RE_W-1:0] i_w,     // weight, I low, with i_a
     input  logic signed [ACC_W-1:0] i_c_re,  // CMAC_LAT - 1 cycles after i_a
     input  logic signed [ACC_W-1:0] i_c_im,
     output logic signed [ACC_W-1:0] o_c_re,
@@ -24,25 +24,28 @@ module gfh_cmac
   localparam int unsigned P_RI = 2;
   localparam int unsigned P_IR = 3;
 
-  logic signed [SAMPLE_W-1:0] a_re;
-  logic signed [SAMPLE_W-1:0] a_im;
-  logic        [SAMPLE_W-1:0] w_re;
-  logic        [SAMPLE_W-1:0] w_im;
-  logic signed [SAMPLE_W-1:0] operand_a   [NPROD];
-  logic        [SAMPLE_W-1:0] operand_w   [NPROD];
+  logic        [   NPROD-1:0][SAMPLE_W-1:0] operand_a;
+  logic        [   NPROD-1:0][SAMPLE_W-1:0] operand_w;
+  logic        [   NPROD-1:0][SAMPLE_W-1:0] a_lo_r;
+  logic        [   NPROD-1:0][SAMPLE_W-1:0] a_hi_r;
+  logic        [    RE_W-1:0]               w_r;
 
-  logic signed [    LO_W-1:0] partial_lo_r[NPROD];
-  logic signed [    HI_W-1:0] partial_hi_r[NPROD];
-  logic signed [  PROD_W-1:0] prod_r      [NPROD];
-  logic signed [   SUM_W-1:0] sum_re_r;
-  logic signed [   SUM_W-1:0] sum_im_r;
-  logic signed [   ACC_W-1:0] acc_re_r;
-  logic signed [   ACC_W-1:0] acc_im_r;
+  logic        [SAMPLE_W-1:0]               a_re;
+  logic        [SAMPLE_W-1:0]               a_im;
+  logic        [SAMPLE_W-1:0]               w_re;
+  logic        [SAMPLE_W-1:0]               w_im;
+  logic signed [    LO_W-1:0]               partial_lo_r[NPROD];
+  logic signed [    HI_W-1:0]               partial_hi_r[NPROD];
+  logic signed [  PROD_W-1:0]               prod_r      [NPROD];
+  logic signed [   SUM_W-1:0]               sum_re_r;
+  logic signed [   SUM_W-1:0]               sum_im_r;
+  logic signed [   ACC_W-1:0]               acc_re_r;
+  logic signed [   ACC_W-1:0]               acc_im_r;
 
   assign a_re = i_a[SAMPLE_W-1:0];
   assign a_im = i_a[RE_W-1:SAMPLE_W];
-  assign w_re = i_w[SAMPLE_W-1:0];
-  assign w_im = i_w[RE_W-1:SAMPLE_W];
+  assign w_re = w_r[SAMPLE_W-1:0];
+  assign w_im = w_r[RE_W-1:SAMPLE_W];
 
   assign operand_a[P_RR] = a_re;
   assign operand_w[P_RR] = w_re;
@@ -53,13 +56,30 @@ module gfh_cmac
   assign operand_a[P_IR] = a_im;
   assign operand_w[P_IR] = w_re;
 
+  // OPERAND REGISTERS
+  // Every partial multiplier takes its own copy of the sample. One flop shared by the 16 partial
+  // multipliers of a chain stage missed setup at the slow corner through its buffer tree. The
+  // keep on the block stops synthesis from merging the copies back, which a keep on the variable
+  // does not.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NPROD; p++) begin
+      a_lo_r[p] <= operand_a[p];
+      a_hi_r[p] <= operand_a[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    w_r <= i_w;
+  end
+
   // MULTIPLY, PARTIAL PRODUCTS
   // The weight is split into a signed high byte and an unsigned low byte, so each half fits a
   // shorter multiplier and the full 16 x 16 product is finished by one add in the next stage.
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NPROD; p++) begin
-      partial_lo_r[p] <= operand_a[p] * $signed({1'b0, operand_w[p][HALF_W-1:0]});
-      partial_hi_r[p] <= operand_a[p] * $signed(operand_w[p][SAMPLE_W-1:HALF_W]);
+      partial_lo_r[p] <= $signed(a_lo_r[p]) * $signed({1'b0, operand_w[p][HALF_W-1:0]});
+      partial_hi_r[p] <= $signed(a_hi_r[p]) * $signed(operand_w[p][SAMPLE_W-1:HALF_W]);
     end
   end
 

@@ -15,8 +15,6 @@ module gfh_dl_beamformer
 
   localparam int unsigned USER_W = RADIO_USER_W + 1;
 
-  logic        [     NLAYER-1:0][       RE_W-1:0]           x_in_r;
-  logic        [     NLAYER-1:0][RE_PER_BEAT-1:0][RE_W-1:0] w_in_r;
   logic        [     NLAYER-1:0][       RE_W-1:0]           x_skew;
   logic        [     NLAYER-1:0][RE_PER_BEAT-1:0][RE_W-1:0] w_skew;
   logic signed [      ACC_W-1:0]                            chain_re[NLAYER] [RE_PER_BEAT];
@@ -25,26 +23,20 @@ module gfh_dl_beamformer
   logic        [     BF_LAT-1:0]                            valid_r;
   logic        [     USER_W-1:0]                            user_r  [BF_LAT];
 
-  // INPUT REGISTERS
-  // Each sample fans out to four cells, so the operands are registered before the multipliers.
-  always_ff @(posedge i_clk) begin
-    x_in_r <= i_x;
-    w_in_r <= i_w;
-  end
-
   // INPUT SKEW
-  // Layer l enters its stage l cycles late so that it meets the partial sums of layer l - 1.
+  // Layer l enters its stage l cycles late so that it meets the partial sums of layer l - 1. The
+  // cells register their own operands, one sample copy per partial multiplier.
   for (genvar l = 0; l < NLAYER; l++) begin : g_skew
     if (l == 0) begin : g_direct
-      assign x_skew[l] = x_in_r[l];
-      assign w_skew[l] = w_in_r[l];
+      assign x_skew[l] = i_x[l];
+      assign w_skew[l] = i_w[l];
     end else begin : g_delay
       logic [RE_W-1:0] x_line_r[l];
       logic [RE_PER_BEAT-1:0][RE_W-1:0] w_line_r[l];
 
       always_ff @(posedge i_clk) begin
-        x_line_r[0] <= x_in_r[l];
-        w_line_r[0] <= w_in_r[l];
+        x_line_r[0] <= i_x[l];
+        w_line_r[0] <= i_w[l];
         for (int d = 1; d < l; d++) begin
           x_line_r[d] <= x_line_r[d-1];
           w_line_r[d] <= w_line_r[d-1];
@@ -106,7 +98,7 @@ module gfh_dl_beamformer
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  if (BF_LAT != 1 + NLAYER - 1 + CMAC_LAT + 1) begin : g_latency_check
+  if (BF_LAT != NLAYER - 1 + CMAC_LAT + 1) begin : g_latency_check
     $error("gfh_dl_beamformer: BF_LAT %0d does not match the chain", BF_LAT);
   end
 

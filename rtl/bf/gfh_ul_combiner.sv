@@ -15,11 +15,9 @@ module gfh_ul_combiner
 );
 
   localparam int unsigned USER_W = RADIO_USER_W + 1;
-  localparam int unsigned CHAIN_LAT = 1 + RE_PER_BEAT - 1 + CMAC_LAT;  // input register, skew, cell
-  localparam int unsigned BIAS_LAT = 1 + CMAC_LAT - 1;  // where stage 0 adds its partial sum
+  localparam int unsigned CHAIN_LAT = RE_PER_BEAT - 1 + CMAC_LAT;  // skew, cell
+  localparam int unsigned BIAS_LAT = CMAC_LAT - 1;  // where stage 0 adds its partial sum
 
-  logic        [RE_PER_BEAT-1:0][  RE_W-1:0]           x_in_r;
-  logic        [RE_PER_BEAT-1:0][NLAYER-1:0][RE_W-1:0] w_in_r;
   logic        [RE_PER_BEAT-1:0][  RE_W-1:0]           x_skew;
   logic        [RE_PER_BEAT-1:0][NLAYER-1:0][RE_W-1:0] w_skew;
   logic signed [      ACC_W-1:0]                       chain_re    [RE_PER_BEAT] [NLAYER];
@@ -36,26 +34,20 @@ module gfh_ul_combiner
   logic                                                chain_valid;
   logic                                                chain_first;
 
-  // INPUT REGISTERS
-  // Each sample fans out to four cells, so the operands are registered before the multipliers.
-  always_ff @(posedge i_clk) begin
-    x_in_r <= i_x;
-    w_in_r <= i_w;
-  end
-
   // INPUT SKEW
-  // Lane k enters its stage k cycles late so that it meets the partial sums of lane k - 1.
+  // Lane k enters its stage k cycles late so that it meets the partial sums of lane k - 1. The
+  // cells register their own operands, one sample copy per partial multiplier.
   for (genvar k = 0; k < RE_PER_BEAT; k++) begin : g_skew
     if (k == 0) begin : g_direct
-      assign x_skew[k] = x_in_r[k];
-      assign w_skew[k] = w_in_r[k];
+      assign x_skew[k] = i_x[k];
+      assign w_skew[k] = i_w[k];
     end else begin : g_delay
       logic [RE_W-1:0] x_line_r[k];
       logic [NLAYER-1:0][RE_W-1:0] w_line_r[k];
 
       always_ff @(posedge i_clk) begin
-        x_line_r[0] <= x_in_r[k];
-        w_line_r[0] <= w_in_r[k];
+        x_line_r[0] <= i_x[k];
+        w_line_r[0] <= i_w[k];
         for (int d = 1; d < k; d++) begin
           x_line_r[d] <= x_line_r[d-1];
           w_line_r[d] <= w_line_r[d-1];

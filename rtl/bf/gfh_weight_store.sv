@@ -1,7 +1,9 @@
 // Beam weight store with an active and a shadow copy of every beam row.
 module gfh_weight_store
   import gfh_pkg::*;
-(
+#(
+    parameter int unsigned BOUNDARY_LAT = PLAYOUT_BOUNDARY_LAT  // boundary cycle to i_boundary
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -38,6 +40,7 @@ module gfh_weight_store
   localparam int unsigned NROW = 2 * NENTRY;
   localparam int unsigned WORD_W = RE_W;
   localparam slot_idx_t COMMIT_REACH = slot_idx_t'(SLOT_PER_PERIOD / 2);
+  localparam int unsigned ARM_W = $clog2(BOUNDARY_LAT + 1);
 
   typedef enum logic [2:0] {
     AS_IDLE,
@@ -68,8 +71,10 @@ module gfh_weight_store
 
   // COMMIT STATE
   logic                          pending_r;
+  logic       [       ARM_W-1:0] arm_wait_r;  // cycles until the boundary check may take it
   slot_idx_t                     target_r;
   logic                          late_r;
+  logic                          target_reached;
   logic                          apply;
 
   // CONSUMER READ PIPELINE
@@ -107,13 +112,20 @@ module gfh_weight_store
   // COMMIT AT THE BOUNDARY
   // A target up to half a period behind the boundary slot counts as reached, so a commit whose
   // slot was passed, by a late write or a time step, applies at the next boundary.
-  assign apply = i_boundary && pending_r && (slot_sub(i_boundary_slot, target_r) < COMMIT_REACH);
+  //
+  // The consumer raises i_boundary BOUNDARY_LAT cycles after the boundary cycle, so a new commit
+  // waits as many cycles before the check may take it. A commit completing in the boundary cycle
+  // or up to the strobe then applies at the next boundary. The pending flag still refuses writes
+  // from the cycle after the request.
+  assign target_reached = slot_sub(i_boundary_slot, target_r) < COMMIT_REACH;
+  assign apply = i_boundary && pending_r && (arm_wait_r == '0) && target_reached;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r <= 1'b0;
-      target_r  <= '0;
-      late_r    <= 1'b0;
+      pending_r  <= 1'b0;
+      arm_wait_r <= '0;
+      target_r   <= '0;
+      late_r     <= 1'b0;
     end else begin
       late_r <= apply && (i_boundary_slot != target_r);
       if (apply) pending_r <= 1'b0;
@@ -121,6 +133,8 @@ module gfh_weight_store
         pending_r <= 1'b1;
         target_r  <= i_commit_slot;
       end
+      if (i_commit_req && !pending_r) arm_wait_r <= ARM_W'(BOUNDARY_LAT);
+      else if (arm_wait_r != '0) arm_wait_r <= arm_wait_r - 1'b1;
     end
   end
 
@@ -275,6 +289,10 @@ module gfh_weight_store
   a_apb_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_ack_r |=> !i_apb_req)
   else $error("gfh_weight_store: APB request held after its acknowledge");
+
+  a_armed_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (arm_wait_r != '0) |-> pending_r)
+  else $error("gfh_weight_store: commit held back with none pending");
 
   a_apply_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apply |-> !apb_ram_write)
