@@ -457,10 +457,12 @@ package gfh_pkg;
   localparam int unsigned JB_RD_LAT = 3;  // jitter buffer word and valid bits
   localparam int unsigned WS_RD_LAT = 3;  // weight store row
   localparam int unsigned CAPBUF_RD_LAT = 2;  // capture buffer word, from the accepted request
-  localparam int unsigned CMAC_LAT = 4;  // multiply-accumulate cell, operands to partial sum
+  localparam int unsigned CMAC_LAT = 5;  // multiply-accumulate cell, operands to partial sum
   localparam int unsigned BF_LAT = 9;  // beamformer, i_valid to o_valid
   localparam int unsigned COMB_LAT = 10;  // combiner, second beat to o_valid
   localparam int unsigned COMP_LAT = 4;  // compressor, i_last to first word
+  localparam int unsigned PLAYOUT_BOUNDARY_LAT = 5;  // play-out start time to DL weight boundary
+  localparam int unsigned CAPTURE_BOUNDARY_LAT = 4;  // first radio RX beat to UL weight boundary
 
   // TIME BASE AND REGISTER FIELDS
   localparam int unsigned PPS_SYNC_LAT = 15;  // first edge sampling PPS high to the load edge

@@ -401,7 +401,9 @@ module gfh_top
   );
 
   // DL BEAM WEIGHT STORE
-  gfh_weight_store u_dl_weights (
+  gfh_weight_store #(
+      .BOUNDARY_LAT(PLAYOUT_BOUNDARY_LAT)
+  ) u_dl_weights (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_rd_req        (dws_rd_req),
@@ -526,7 +528,9 @@ module gfh_top
   );
 
   // UL BEAM WEIGHT STORE
-  gfh_weight_store u_ul_weights (
+  gfh_weight_store #(
+      .BOUNDARY_LAT(CAPTURE_BOUNDARY_LAT)
+  ) u_ul_weights (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_rd_req        (uws_rd_req),
