@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Builds each row of the mutant table on a mutated copy of the RTL and runs the row's test.
-# Usage: run.sh BUILD_DIR JOBS VERILATOR_FLAGS... [-- ID...]
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(realpath -m "$1")
@@ -11,6 +10,7 @@ while [ $# -gt 0 ] && [ "$1" != "--" ]; do
   flags+=("$1")
   shift
 done
+# Row ids after -- limit the run to those rows
 [ $# -gt 0 ] && shift
 only=" $* "
 table="$root/dv/mutants/mutants.tsv"
@@ -36,10 +36,15 @@ prepare() {
   ln -s "$root/dv" "$1/dv"
 }
 
-# build DIR TEST BUILD_JOBS: the top-level testbench, or the unit testbench named TEST
+# target TEST: the unit testbench of that name, or the top level
+target() {
+  if [ -d "$root/dv/unit/$1" ]; then echo "$1"; else echo top; fi
+}
+
+# build DIR TARGET BUILD_JOBS
 build() {
   local sources top
-  if [ -d "$root/dv/unit/$2" ]; then
+  if [ "$2" != top ]; then
     sources=(dv/unit/"$2"/*.sv)
     top=tb_$2
   else
@@ -92,8 +97,8 @@ mutant() {
     echo "$1 cannot-run $(cat "$dir/apply.log")"
     return
   fi
-  if ! build "$dir" "$6" 1; then
-    echo "$1 cannot-run does not build, see $dir/build_$6.log"
+  if ! build "$dir" "$(target "$6")" 1; then
+    echo "$1 cannot-run does not build, see $dir/build_$(target "$6").log"
     return
   fi
   status=$(run "$dir" "$6" "$7")
@@ -104,7 +109,7 @@ mutant() {
     *) echo "$1 killed" ;;
   esac
 }
-export -f prepare build run apply mutant
+export -f prepare target build run apply mutant
 export root out
 export flags_text
 flags_text=$(printf '%q ' "${flags[@]}")
@@ -114,12 +119,13 @@ mapfile -t rows < <(grep -v '^#' "$table" | tail -n +2 | grep -v '^\s*$')
 tests=$(printf '%s\n' "${rows[@]}" | cut -f7 | sort -u)
 
 # BASELINE
-# Every test must pass on the unchanged RTL, which also fills the compiler cache.
+# Each test runs first on the unchanged RTL, which also fills the compiler cache. A row whose
+# test fails there cannot be judged.
 base=$out/base
 prepare "$base"
-for test in $tests; do
-  if ! build "$base" "$test" "$jobs"; then
-    echo "FAIL baseline build for $test, see $base/build_$test.log"
+for name in $(for test in $tests; do target "$test"; done | sort -u); do
+  if ! build "$base" "$name" "$jobs"; then
+    echo "FAIL baseline build of $name, see $base/build_$name.log"
     exit 1
   fi
 done
@@ -133,17 +139,21 @@ printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c 'timed {}' >"$out/baseline.
 declare -A limit
 while read -r test seconds status; do
   limit[$test]=$((4 * seconds + 120))
-  [ "$status" = 0 ] || echo "FAIL baseline $test, see $base/run_$test.log"
+  [ "$status" = 0 ] || echo "baseline: $test fails on the unchanged RTL, see $base/run_$test.log"
 done <"$out/baseline.txt"
-grep -qv ' 0$' "$out/baseline.txt" && exit 1
 
 # MUTANTS
+: >"$out/results.txt"
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line class old new test outcome reason <<<"$row"
-  if [ "$only" = "  " ] || [[ $only == *" $id "* ]]; then
+  if [ "$only" != "  " ] && [[ $only != *" $id "* ]]; then
+    continue
+  elif grep -q "^$test .* 0\$" "$out/baseline.txt"; then
     printf '%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${limit[$test]}"
+  else
+    echo "$id cannot-run its test fails on the unchanged RTL" >>"$out/results.txt"
   fi
-done | xargs -0 -n 7 -P "$jobs" bash -c 'eval "flags=($flags_text)"; mutant "$@"' _ >"$out/results.txt"
+done | xargs -0 -r -n 7 -P "$jobs" bash -c 'eval "flags=($flags_text)"; mutant "$@"' _ >>"$out/results.txt"
 
 # VERDICT
 # A survivor passes only as a waiver with its reason or with an equivalence proof that holds.
@@ -156,7 +166,9 @@ for row in "${rows[@]}"; do
     killed*) verdict=killed ;;
     survived*:waived) [ -n "$reason" ] && verdict=waived ;;
     survived*:equivalent)
-      eqy -f "$root/dv/mutants/$id.eqy" -d "$out/$id.eqy" >"$out/$id.eqy.log" 2>&1 && verdict=equivalent ;;
+      # The proof reads the unchanged RTL as gold_rtl and the mutated copy as rtl.
+      (cd "$out/$id" && ln -sfn "$root/rtl" gold_rtl && eqy -f -d eqy "$root/dv/mutants/$id.eqy") \
+        >"$out/$id/eqy.log" 2>&1 && verdict=equivalent ;;
   esac
   printf '%-4s %-8s %-10s %-22s %s\n' "$id" "$class" "$verdict" "$test" "$result"
 done | tee "$out/summary.txt"
