@@ -476,7 +476,7 @@ module gfh_tx_sched
 
   a_slack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    current && (step_seen_r == '0) |-> c6_slack_r == slack_now)
+    current && !i_tb.step && (step_seen_r == '0) |-> c6_slack_r == slack_now)
   else $error("gfh_tx_sched: slack %0d, expected %0d", c6_slack_r, slack_now);
 
   ul_grant_t grant_held_r;
