@@ -217,19 +217,19 @@ the mapped Yosys count, macros included, before the fan-out buffers.
      - 24.5
      - 0
    * - ``gfh_dl_beamformer``
-     - 125,391
+     - 127,328
      - 0
-     - −31.7
+     - −49.3
      -
-     - 3
+     - 2
      - 23.7
      - 0
    * - ``gfh_ul_combiner``
-     - 127,580
+     - 131,591
      - 0
-     - −15.4
+     - −24.4
      -
-     - 3
+     - 4
      - 23.7
      - 0
    * - ``gfh_playout``
@@ -265,13 +265,16 @@ the mapped Yosys count, macros included, before the fan-out buffers.
      - 22.1 (MAC 36.0)
      - 0
 
-The units as run add up to 857,813 cells, and the second weight store and the downlink section table
+The units as run add up to 863,761 cells, and the second weight store and the downlink section table
 come on top.
 
-Setup fails in the beamformer and the combiner, by at most 32 ps over three endpoints each. Each path
-starts at a sample bit in the input skew line and ends in a partial product of a ``gfh_cmac``. The
-flop takes 99 ps, the buffer tree to the 16 partial multipliers that use the bit takes about 100 ps,
-and the 16 × 8 partial multiply takes the rest.
+Setup fails in the beamformer and the combiner, by at most 50 ps over two and four endpoints. Every
+path stays inside one ``gfh_cmac``, from an operand register to a partial product. The flop and its
+buffers take 170 to 190 ps, and the 16 × 8 partial multiply as mapped takes the remaining 1.45 to
+1.5 ns. Each partial multiplier already has its own copy of the sample, so the fan-out of the sample
+register, which limited the earlier structure, is no longer the cause. The mapping of the partial
+multiply varies from run to run: two runs of the earlier structure, with one sample register per
+chain stage, gave −31.7 and −82.9 ps for the beamformer and −15.4 and −30.8 ps for the combiner.
 
 .. list-table::
    :header-rows: 1
@@ -281,29 +284,29 @@ and the 16 × 8 partial multiply takes the rest.
      - End point
      - Slack (ps)
    * - ``gfh_dl_beamformer``
-     - ``g_skew[1].g_delay.x_line_r[0][19]``
-     - ``g_stage[1].g_lane[3].u_cmac.partial_hi_r[3][22]``
-     - −31.7
+     - ``g_stage[3].g_lane[1].u_cmac.a_hi_r[35]``
+     - ``g_stage[3].g_lane[1].u_cmac.partial_hi_r[2][23]``
+     - −49.3
    * - ``gfh_dl_beamformer``
-     - ``g_skew[2].g_delay.x_line_r[0][53]``
-     - ``g_stage[2].g_lane[0].u_cmac.partial_hi_r[1][23]``
-     - −16.6
+     - ``g_stage[0].g_lane[2].u_cmac.w_r[27]``
+     - ``g_stage[0].g_lane[2].u_cmac.partial_hi_r[1][22]``
+     - −13.8
    * - ``gfh_dl_beamformer``
-     - ``g_skew[2].g_delay.x_line_r[0][53]``
-     - ``g_stage[2].g_lane[0].u_cmac.partial_hi_r[1][22]``
-     - −3.5
+     - ``g_stage[3].g_lane[1].u_cmac.a_hi_r[35]``
+     - ``g_stage[3].g_lane[1].u_cmac.partial_hi_r[2][22]``
+     - 2.6
    * - ``gfh_ul_combiner``
-     - ``g_skew[2].g_delay.x_line_r[0][34]``
-     - ``g_stage[2].g_layer[2].u_cmac.partial_lo_r[0][23]``
-     - −15.4
+     - ``g_stage[1].g_layer[0].u_cmac.w_r[18]``
+     - ``g_stage[1].g_layer[0].u_cmac.partial_lo_r[2][24]``
+     - −24.4
    * - ``gfh_ul_combiner``
-     - ``g_skew[3].g_delay.x_line_r[0][83]``
-     - ``g_stage[3].g_layer[3].u_cmac.partial_hi_r[1][23]``
-     - −15.3
+     - ``g_stage[2].g_layer[0].u_cmac.w_r[2]``
+     - ``g_stage[2].g_layer[0].u_cmac.partial_lo_r[0][24]``
+     - −23.3
    * - ``gfh_ul_combiner``
-     - ``g_skew[3].g_delay.x_line_r[0][83]``
+     - ``g_stage[3].g_layer[0].u_cmac.w_r[9]``
      - ``g_stage[3].g_layer[0].u_cmac.partial_hi_r[3][22]``
-     - −6.7
+     - −2.3
 
 Every other unit meets setup with at least 214 ps to spare. The hold failures are all input ports
 that write a register file directly: ``i_tb`` into the ingress side FIFO, and ``i_bf_y`` and
