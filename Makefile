@@ -7,16 +7,18 @@ RTL_F := rtl/gfh.f
 export TMPDIR ?= /tmp
 
 VERILATOR ?= verilator
-# C++ optimization of simulation builds: -O1 keeps CI builds short, the full-load run uses -O2
-SIM_OPT ?= -O1
+# C++ optimization of the per-cycle code of simulation builds. Start-up code stays at -O0. Functions
+# are split at 1,000 statements because GCC takes four times as long on the unsplit ones at -O2.
+SIM_OPT ?= -O2
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
-	-CFLAGS "$(SIM_OPT) -std=c11" -Idv/model
+	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) --output-split-cfuncs 1000 \
+	-CFLAGS -std=c11 $(if $(SIM_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)") \
+	-Idv/model $(SIM_EXTRA)
 MODEL_C := $(wildcard dv/model/*.c)
 MODEL_SV := dv/model/gfh_model_pkg.sv
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test sim-build numerics full-load clean
+.PHONY: all lint elab test sim-build numerics full-load coverage clean
 
 all: lint elab test
 
@@ -54,14 +56,46 @@ numerics:
 	python3 dv/model/numerics.py
 
 # The 40-slot full-load run of both carriers and directions, outside CI
-full-load:
-	$(MAKE) BUILD=$(BUILD)/fast SIM_OPT=-O2 $(BUILD)/fast/top/Vtb_top
-	$(BUILD)/fast/top/Vtb_top +test=full_load +seed=46 +verilator+rand+reset+2 +verilator+seed+46
+full-load: $(BUILD)/top/Vtb_top
+	$(BUILD)/top/Vtb_top +test=full_load +seed=46 +verilator+rand+reset+2 +verilator+seed+46
+
+# One-line RTL faults of dv/mutants/mutants.tsv, each built on a copy of the RTL and run against its test
+.PHONY: mutants
+mutants:
+	dv/mutants/run.sh $(BUILD)/mutants $(JOBS) $(SIM_FLAGS)
+
+# Line, branch and cover-point coverage of every unit and top-level test, in a build of its own at
+# -O1 to keep that build short
+COV_FLAGS := --coverage-line --coverage-user +define+GFH_COVERAGE
+coverage:
+	$(MAKE) BUILD=$(BUILD)/coverage SIM_OPT=-O1 SIM_EXTRA="$(COV_FLAGS)" sim-build
+	rm -rf $(BUILD)/coverage/data
+	mkdir -p $(BUILD)/coverage/data
+	status=0; \
+	COVERAGE_DIR=$(abspath $(BUILD))/coverage/data dv/run_tests.sh $(BUILD)/coverage $(JOBS) || status=1; \
+	python3 dv/coverage_report.py --data $(BUILD)/coverage/data --out $(BUILD)/coverage/report || status=1; \
+	exit $$status
+
+# SymbiYosys proofs of formal/*.sby at small sizes, every task run even after a failure
+FORMAL_JOBS := jb_bitmap shaper_bound egr_seq
+.PHONY: formal
+formal:
+	mkdir -p $(BUILD)/formal
+	status=0; \
+	for job in $(FORMAL_JOBS); do \
+		(cd formal && sby -f -j 2 --prefix $(abspath $(BUILD))/formal/$$job $$job.sby) || status=1; \
+	done; \
+	exit $$status
 
 # Synthesis and timing of every unit on ASAP7, outside CI
 .PHONY: synth
 synth:
 	$(MAKE) -j 2 -f syn/synth.mk BUILD=$(BUILD)
+
+# Timing of the paths between units, on the unit netlists linked under the top level, outside CI
+.PHONY: sta-top
+sta-top:
+	$(MAKE) -j 2 -f syn/synth.mk BUILD=$(BUILD) sta-top
 
 clean:
 	rm -rf $(BUILD)

@@ -116,3 +116,59 @@ Second review
      - A pending commit whose target lies behind the boundary slot applies at that boundary with the
        late flag.
      - ``dl_commit_step``
+
+Code review of the landed design
+--------------------------------
+
+A later review read the RTL and the testbench against the specification. Each point below got its RTL
+change where one was needed and a top-level test that would fail on the design as it was, or that
+shows that the behaviour holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A ``CAR_CFG`` write to a carrier whose previous change had not yet applied held ``PREADY`` low
+       for up to 3 slots (1.5 ms), which stalls every other master behind the same APB bridge.
+     - high
+     - The write ends in its normal wait states with ``PSLVERR``, reason ``CAR_PENDING`` (14) and
+       ``IRQ_STATUS.CAR_PENDING``, and changes nothing. ``STATUS[12:11]`` show the pending change per
+       carrier. The register map states the longest access, 30 cycles with ``PREADY``.
+     - ``csr_car_pending``, ``csr_access_bound``, and the assertion ``a_apb_access_bound`` in every
+       test
+   * - No top-level test sent a section that the table must reject, so the overlap check could not
+       fail a test.
+     - medium
+     - No RTL change was needed. The specification now states how the U-plane PRBs of a rejected
+       section are counted, and that a PRB range past the carrier is dropped by the receive checks
+       first.
+     - ``dl_sect_reject``, ``ul_sect_reject``
+   * - A beam commit whose APB write completed in the boundary cycle of its target slot, or up to 5
+       cycles after it (DL) or 4 (UL), applied at that boundary, because the consumers raise the
+       boundary strobe that many cycles late.
+     - high
+     - The weight store holds a new commit back from the boundary check for the strobe's latency, so
+       a write completing in the boundary cycle or later applies at the next boundary, late.
+     - ``dl_commit_race``, ``ul_commit_race`` (offsets −3 to +3 cycles)
+   * - The 64-section tests sent one U-plane frame per stream, so the per-frame cost of every stage at
+       the section limit was untested in both directions.
+     - medium
+     - No stage falls short. Measured per-frame budgets are in the unit notes.
+     - ``dl_small_frames``, ``ul_small_frames``
+   * - The reference model had no configuration check, so ``csr_reject`` took its expected reasons
+       from the register rules by hand. With the model's check, staged Ethernet word writes were seen
+       to take 5 access cycles where the register map gives 3.
+     - medium
+     - The model checks every configuration write. Plain staged words are written in the access's
+       last cycle and end in 3 cycles.
+     - ``csr_reject``, ``csr_random`` (2,000 writes near every rule's limit)
+   * - ``UL_LOAD`` could never be reported, and the jitter buffer's "ring slot held by another
+       symbol" case could not occur.
+     - low
+     - Reason code 4 is no longer used. The held-slot case is the assertion ``a_slot_not_held`` in
+       the jitter buffer, and the specification says so.
+     - ``regs``, every DL test (assertion)

@@ -324,11 +324,22 @@ Every test also runs the burst check, the sequence check and the assertions abov
 Full-load run
 -------------
 
-``full_load`` is left out of ``tests.list`` because its 40 slots take about 8 minutes of wall
-time. ``make full-load`` builds the top-level testbench and runs it with seed 46.
+``full_load`` is not in ``tests.list``. ``dv/run_tests.sh`` starts it first, with seed 46, so that
+the other tests of ``make test`` run beside its 40 slots, and ``make full-load`` runs it alone.
 
-``+slots=N`` shortens the run to N slots, and the targets are checked in the same way. The closing
-line has this form:
+``+slots=N`` shortens the run to N slots, and the targets are checked in the same way. Before its
+final checks the test prints one line per target, and ``dv/run_tests.sh`` repeats these lines after
+the test list:
+
+.. code-block:: none
+
+   target DL sustained load: 0 ingress drops and 0 underruns over 40 slots, against zero of each
+   over 40 slots: met
+   target UL completion: worst X us (N cycles, symbol S) over 560 symbols, against at most 30 us: met
+   target UL burst bound: peak B bytes in a 2 us window, against at most 23000 bytes (rate x 2 us +
+   bucket): met
+
+A shortened run reports the sustained-load target as not shown. The closing line has this form:
 
 .. code-block:: none
 
@@ -339,10 +350,284 @@ The burst peak is the largest byte count at the MAC TX port in any 2 us window, 
 rate × 2 us + bucket. The rate is core cycles simulated per second of wall time over the whole run.
 It depends on the machine, so it is printed and not checked.
 
+Coverage
+--------
+
+``make coverage`` builds the unit and top-level testbenches again under ``coverage/`` in the build
+folder, with Verilator's ``--coverage-line`` and ``--coverage-user`` and the define ``GFH_COVERAGE``,
+which adds the cover module ``gfh_tb_cover`` to ``tb_top``. Its per-cycle C++ is compiled at
+``-O1`` and its start-up code at ``-O0``, because the code that registers the coverage points takes
+many minutes at ``-O1``.
+``dv/run_tests.sh`` then runs every unit test and every test of ``tests.list`` with its seed, and
+each writes its own coverage file. ``dv/coverage_report.py`` merges them with ``verilator_coverage``,
+writes the merged data and an annotated copy of the sources with every point to ``coverage/report``,
+and prints the figures per unit and in total, the exclusions and the cover points with their hit
+counts.
+
+We count the figures as follows.
+
+- Only points in files under ``rtl/`` count, and a unit is a folder of ``rtl/``. Points are merged
+  over instances, so a point is covered when any instance reached it.
+- A line is a source line that Verilator attaches to a statement block, an ``if`` arm or a ``case``
+  item. It is covered when one of those points ran.
+- A branch is an arm of an ``if`` or an item of a ``case``, which the annotation marks ``if``,
+  ``elsif``, ``else`` or ``case``. The ``else`` that Verilator adds to an ``if`` without one counts,
+  and so does ``default``.
+- Arms of the ``?:`` operator (``cond_then`` and ``cond_else`` in the annotation) are printed in a
+  third column and are not held to the target.
+- Exclusions are listed in ``dv/coverage_waivers.txt``, one a line, as ``file | point | source text |
+  reason``. The point is the annotation's kind, ``*`` for every point of the line, or ``cover`` for a
+  cover point. An exclusion that matches nothing fails the run, and so does an excluded cover point
+  that was hit.
+- Verilator 5.052 never counts an ``if`` arm that ends in ``return``. Such arms are excluded, and the
+  reason gives the count that shows the arm ran, or why it cannot.
+
+``make coverage`` fails when lines or branches over all units are below 90%, when a cover point was
+not hit, when a test's coverage file is missing (a failing test writes none), or when a line of the
+coverage data or of the exclusion file cannot be parsed.
+
+With ``JOBS=3`` on a shared 8-core machine, the coverage build took about 5 minutes and the runs about
+12 minutes, 38 CPU minutes in all. The two commit race tests are the longest runs, at about 4 minutes
+each.
+
+The cover points sample the ports of ``gfh_top`` and, through hierarchical references, the internal
+signals that they name below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Hit when
+   * - ``c_uplane_before_cplane``
+     - a DL C-plane record reaches the section table for a stream and slot whose U-plane the parser
+       has already passed on
+   * - ``c_frame_wrap_long_cp``
+     - the strobe of slot 0 symbol 0 follows the strobe of slot 5,119 symbol 13
+   * - ``c_step_forward_mid_slot``, ``c_step_backward_mid_slot``
+     - a time step moves "now" forward or back from a position that is not the start of a slot
+   * - ``c_dl_commit_before_boundary``, ``_in_``, ``_after_``
+     - a ``BEAM_COMMIT`` write completes 1 to 3 cycles before, in, or 1 to 3 cycles after the cycle
+       in which "now" equals the play-out start of symbol 0 of its target slot
+   * - ``c_ul_commit_before_boundary``, ``_in_``, ``_after_``
+     - the same for ``UL_BEAM_COMMIT`` against the first radio RX beat of symbol 0 of its target slot
+   * - ``c_mtu_split_1500``, ``c_mtu_split_9000``
+     - a granted packet of k PRBs (table "PRBs per packet" of the interface specification) is followed
+       by the next packet of its section, at each MTU
+   * - ``c_status_<reason>``
+     - ``STATUS.REASON`` changes to each of the codes 1 to 3 and 5 to 14
+   * - ``c_count_<counter>``, ``c_count_s<s>_<counter>``
+     - each counter with a source increments, the per-stream ones on every stream s
+   * - ``c_prb_early``, ``_late``, ``_duplicate``, ``_missing``
+     - the DL counter of that kind increments on any stream
+   * - ``c_dl_cplane_queue_full``, ``c_ul_cplane_queue_full``
+     - a C-plane record finds the record queue of its stream full
+   * - ``c_tx_queue_full``
+     - a UL section finds the transmit queue of its stream full
+   * - ``c_shaper_zero_tokens``
+     - after the first grant, tokens less the bytes in flight fall below one beat
+   * - ``c_shaper_bucket_depth``
+     - the tokens equal the bucket depth
+   * - ``c_edf_tie``
+     - two eligible queue heads of the transmit scheduler carry the same deadline
+   * - ``c_release_drop``
+     - the egress store drops a frame at release
+   * - ``c_mac_side_cut``
+     - the MAC side ends a frame whose first beat waited more than 128 MAC cycles
+   * - ``c_mac_reset_mid_rx_frame``, ``c_mac_reset_mid_tx_frame``
+     - a MAC-domain reset starts while a frame is open at MAC RX or at MAC TX
+   * - ``c_core_reset_mid_rx_frame``, ``c_core_reset_mid_tx_frame``
+     - a core-domain reset alone starts while a frame is open at MAC RX or at MAC TX
+
+``DL_REJ_RANGE`` and ``UL_REJ_RANGE`` cannot increment, so their cover points and the range arm of the
+section admission are excluded. The receive checks drop a C-plane message whose PRB range or width
+does not fit its slot's carrier, and a ``CAR_CFG`` write applies from two slots on. The DL table
+holds that slot only during the last play-out lead of the slot before, when a message for its symbol
+0 is still early, and the UL table never holds it. Reason code 4 is not used, so it has no cover
+point.
+
+``c_tx_queue_full`` is excluded as well. A UL stream copies at most 64 sections per symbol into its
+transmit queue, and the scheduler drops a late head whether or not it could be granted. Under the
+``UL_TXWIN`` rule the sections of symbol n are late more than 4,096 cycles before the capture of symbol
+n + 2 copies more, and the 512 late heads of 8 streams are dropped well within that, so a queue holds
+at most 128 sections. This rests on reading the design, not on a proof, and the run fails if the point
+is ever hit. ``cov_ul_stall_drops`` stalls the MAC over three symbols of 64 sections without filling
+the queue. A full stream queue is covered by the C-plane record queues.
+
+These tests were added for points that the other tests did not reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``cov_ul_commit_pending``
+     - While a UL commit is pending, a UL weight write and a second UL commit end with ``PSLVERR``,
+       reason 13 and ``COMMIT_ERR``. UL weight reads and DL writes and commits go on.
+   * - ``cov_underrun``
+     - The PHY holds radio TX ``tready`` low for 9,800 cycles, so the carrier-symbol ends after
+       air − 5 us and before its air time. It is exact, ``UNDERRUN`` counts the one late packet and
+       ``IRQ_STATUS.UNDERRUN`` is set.
+   * - ``cov_stream_counters``
+     - On every DL stream a malformed frame, C-plane and U-plane sequence gaps and early, late,
+       duplicate, missing and unscheduled PRBs, and on every UL stream a malformed C-plane message and
+       a C-plane sequence gap. All counters match the model, which must predict each of them.
+   * - ``cov_cplane_queue_full``
+     - Per direction, 600 full-band 14-symbol sections that overlap an accepted one arrive back to back
+       on one stream. Each is counted once, as a C-plane drop or an overlap, and the accepted sections
+       play and leave as the model says.
+   * - ``cov_ul_stall_drops``
+     - 64 one-packet UL sections over 3 symbols on every layer of carrier 1, while the MAC stalls for
+       60,000 MAC cycles after the first frame. Every packet leaves or is counted as a drop, and every
+       stream of the carrier drops at grant and at release.
+   * - ``cov_mac_reset_tx``
+     - MAC-domain reset while an uplink jumbo frame is on MAC TX. ``TX_RESET_LOSS`` counts it, and
+       every packet leaves or is counted as a drop or a loss.
+   * - ``cov_core_reset_stall``
+     - Core-domain reset while the MAC holds ``tready`` low inside an uplink frame. The frame ends
+       with the error flag.
+   * - ``cov_dl_write_stall``
+     - A full-band frame at width 8 for the next symbol arrives while a symbol plays, so the jitter
+       buffer holds the decompressor back, then the symbol after comes as 273 single-PRB frames
+       padded to 60 bytes. All three symbols are exact and nothing is dropped or missing.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the jobs in ``formal/``. Each harness binds a checker into the
+real RTL, states its properties as immediate assertions over registered history, and cuts free
+what the property does not depend on. The same properties are concurrent assertions at the end of
+the module, so every top-level test checks them as well. A failed, unknown or timed-out task fails
+the target. Run times are with 2 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 14 10 24
+
+   * - Task
+     - Design under proof
+     - Mode
+     - Time
+     - Assertions in the RTL
+   * - ``jb_bitmap_ring``
+     - ``gfh_dl_jb`` ring slots against the head, every symbol index
+     - prove, k = 4
+     - 10 s
+     - ``a_ring_layout``
+   * - ``jb_bitmap_bitmap``
+     - ``gfh_dl_jb`` with ``NPRB_MAX`` = 2, window pipeline and six of the eight banks cut
+     - prove, k = 8
+     - 40 s
+     - ``a_keep_once``, ``a_valid_kept``, ``a_written_valid``, ``a_write_bound``
+   * - ``shaper_bound_bound``
+     - ``gfh_tx_sched`` and ``gfh_shaper``, packet choice and late verdict cut, setting fixed
+     - prove, k = 8
+     - 45 s
+     - ``a_burst_bound``, ``a_grant_covered``
+   * - ``shaper_bound_settings``
+     - the same with the setting free within the register checks
+     - bmc, depth 24
+     - 40 s
+     - ``a_grant_not_in_debt``
+   * - ``egr_seq_seq``
+     - ``gfh_egr_mac_side``
+     - prove, k = 12
+     - 2 s
+     - ``a_id_consecutive``
+
+The bitmap proof follows one PRB of stream 5, of any symbol within 8 of the period wrap. Inside
+its window and ring it is kept exactly when it was not kept already since its symbol entered the
+ring, so none is lost at the decision and none is kept twice. A read of the head shows it valid
+only when it was kept, and always once its third word is written, which happens within 6 cycles
+of being queued. This holds across releases and rebases. The harness takes these rules of its
+neighbours as given:
+
+- words of a PRB reach the decision stage in order 0, 1, 2 with nothing between them;
+- reads of a carrier are at least 8 cycles apart;
+- a symbol that leaves the ring does not return within 8 cycles, nor within 8 cycles of a word of
+  its PRB being queued while it is out, nor while that PRB is half way through the decision
+  stage. Play-out never moves the head back onto the 6 symbols behind it, releases at most every
+  6 cycles and rebases at most every 9, so a return needs a later rebase or two releases.
+
+The ring layout (slot head_pos + k serves symbol head + k) is proved on its own and assumed by
+the bitmap task, because its modular sums slow every step of the bitmap proof.
+
+The shaper proof takes grants, departures of up to 3 beats a cycle, release drops and the
+packet of each grant free, except that nothing departs or is dropped that is not in flight. A
+frame cut at the MAC port shows as the departure of its discarded beats. With the rate and bucket
+fixed for the run, the bytes that depart, 8 per beat, over any n cycles are at most rate × (n − 1)
++ bucket, checked against a bucket of the same rate and depth that starts full. This is the count
+the shaper sees from the crossing FIFO's read pointer. The output register of the MAC side and the
+clock crossing are outside the proof, and the testbench burst check covers the MAC TX port itself.
+
+The ``settings`` task lets the bucket change at any cycle and fails at step 23: after a
+``SHAPER_BUCKET`` write leaves the tokens below the bytes in flight, the decision sees a negative
+``avail``, compares it unsigned with the packet's bytes, and grants a packet of 916 beats. It is a
+bounded search of depth 24, which reaches that case. It stays in the suite until the compare is
+fixed, and should then become a proof.
+
+The sequence proof follows one stream. A frame that completes at the MAC TX port without the error
+flag carries, in the ID byte of its beat 2, one more than the last completed frame of its stream,
+and 0 first after a MAC-domain reset. ``tready``, core-domain resets (which cut the frame on the
+port), MAC-domain resets and the 128-cycle first-beat cut are free. Frames come from the crossing
+FIFO whole, of at least 8 beats, with one stream and an empty ID byte in beat 2, and the FIFO is
+empty after a reset of either domain. Frames dropped at release never reach this module.
+
+Mutants
+-------
+
+``make mutants`` checks that the tests catch 30 deliberate one-line faults in the RTL. They are listed
+in ``dv/mutants/mutants.tsv`` with file, line, old and new text, class, the test that must catch each,
+and the outcome. ``dv/mutants/draw.py`` drew the lines once with ``shuf`` from a fixed random stream:
+one control and one data line from every folder of ``rtl/`` (``top`` has no data line), and the rest of
+each half from all folders. It picks each fault from a fixed list of operators. Comments,
+declarations, checks, reset loads, port tie-offs, code that simulation does not build and lines that
+repeat in their file are not drawn. A later draw only fills the share of a row that has left, with a
+new id.
+
+``dv/mutants/run.sh`` runs every listed test on the unchanged RTL first. It then copies the RTL once
+per row, applies the fault at its line, or at its only match if lines have moved, and runs the row's
+test, ``JOBS`` rows at a time. A failing check, an assertion or the cycle watchdog kills a mutant. The
+target fails on a fault that does not build or whose old text is gone, on a test that fails on the
+unchanged RTL, and on a survivor, a wall-clock time-out included, that is neither proved equivalent
+nor waived. Each row builds in its own folder with relative paths and ``--output-groups 0``, so
+ccache recompiles only the one or two C++ files that change, and a top-level rebuild takes about
+35 s.
+
+The first run killed 22 rows. The tests below were added for five of the survivors, and M30 is
+proved equivalent with eqy. M19 (padding past the end of a frame) and M21 (a compare that differs only
+at an air time no symbol has) are waived, with their reasons in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checks
+   * - ``ing`` (unit)
+     - 600 DL U-plane messages of 1 to 8 PRBs, a quarter of them tagged, at line rate in bursts,
+       while ``i_up_ready`` falls in runs of up to 48 cycles. Every payload byte and context field
+       arrives in order.
+   * - ``dl_sect_overlap_later``
+     - Sections that overlap an accepted one only in their second or third symbol are rejected,
+       and the section counters and ``IRQ_STATUS.SECT_REJECT`` follow the model.
+   * - ``ul_small_stall``
+     - UL sections of 1 and 2 PRBs with 50 us MAC stalls between frames. No frame leaves after its
+       window, and every packet leaves or is counted as a drop.
+   * - ``ul_slot_fields``
+     - UL packets of symbol 13 of slot 7 and symbol 0 of slot 8 of a frame, exact with the model.
+   * - ``ul_step_discard``
+     - A 1,000 Mb/s shaper holds two of the three packets of a 120-PRB section when a 20 us backward
+       step comes. ``STEP_DISCARD`` counts exactly the packets that never leave.
+
+The last run, with ``JOBS=2`` on a shared machine, took 22 minutes and 38 minutes of CPU time: 26
+killed, 1 equivalent, 2 waived, and M14 could not run, because ``ul_step_discard`` fails on the
+unchanged RTL (the ``a_slack`` check of ``gfh_tx_sched`` fires in the cycle of the time step). With
+that check ignored, ``ul_step_discard`` passes and catches M14. A run with ``JOBS=8`` was not measured.
+
 Not checked here
 ----------------
 
-- The sustained-load, uplink-completion and burst-bound targets over 40 slots are measured only by
-  ``full_load``, which CI does not run. ``ul_two_carriers`` checks uplink completion over 2 symbols.
 - Frames that reach the MAC side within a few cycles of a core reset may be dropped there or
   counted late by the core, so ``reset_core_traffic`` does not compare counters with the model.

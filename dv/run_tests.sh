@@ -6,6 +6,9 @@ jobs=${2:-2}
 logs="$build/logs"
 mkdir -p "$logs"
 
+# With COVERAGE_DIR set, only the simulations run, and each writes its coverage data there.
+cov=${COVERAGE_DIR:-}
+
 # Test names listed as known issues in the README fail without failing the suite.
 known=$(sed -n 's/^- `test:\([A-Za-z0-9_]*\)`.*/\1/p' README.md)
 
@@ -21,19 +24,27 @@ export -f run_one
 export logs
 
 {
-  printf '%s\0%s\0' regs "$build/regs/gfh_regs_tb"
-  printf '%s\0%s\0' model "python3 dv/model/model_check.py"
-  printf '%s\0%s\0' numerics "python3 dv/model/numerics.py"
+  if [ -z "$cov" ]; then
+    printf '%s\0%s\0' regs "$build/regs/gfh_regs_tb"
+    printf '%s\0%s\0' model "python3 dv/model/model_check.py"
+    printf '%s\0%s\0' numerics "python3 dv/model/numerics.py"
+  fi
   for dir in dv/unit/*/; do
     unit=$(basename "$dir")
-    printf '%s\0%s\0' "$unit" "$build/unit/$unit/Vtb +seed=1 +verilator+rand+reset+2 +verilator+seed+1"
+    printf '%s\0%s\0' "$unit" "$build/unit/$unit/Vtb +seed=1 +verilator+rand+reset+2 +verilator+seed+1${cov:+ +verilator+coverage+file+$cov/$unit.dat}"
   done
   grep -v '^\s*#' dv/tb/tests.list | grep -v '^\s*$' | while read -r name seed; do
-    printf '%s\0%s\0' "$name" "$build/top/Vtb_top +test=$name +seed=${seed:-1} +verilator+rand+reset+2 +verilator+seed+${seed:-1}"
+    printf '%s\0%s\0' "$name" "$build/top/Vtb_top +test=$name +seed=${seed:-1} +verilator+rand+reset+2 +verilator+seed+${seed:-1}${cov:+ +verilator+coverage+file+$cov/$name.dat}"
   done
 } | xargs -0 -n 2 -P "$jobs" bash -c 'run_one "$0" "$1"' | sort -k2 >"$logs/summary.txt"
 
 cat "$logs/summary.txt"
+
+# Figures of the requirements' targets, one line each, as the tests of this run print them
+while read -r _ name _; do
+  grep -h '^target ' "$logs/$name.log" 2>/dev/null
+done <"$logs/summary.txt"
+
 passed=0
 failed=0
 known_failed=0

@@ -12,6 +12,8 @@ module gfh_tb_tests_load;
   localparam int COMPLETION_MAX = 18432;  // 30 us
   localparam int PRB_FULL = 273;
   localparam int WIDTH = 9;
+  localparam int TARGET_SLOTS = 40;  // slots of the sustained-load target
+  localparam real COMPLETION_MAX_US = 30.0;
 
   int dl_beam[NCARRIER][NLAYER];
   int ul_beam[NCARRIER][NLAYER];
@@ -94,6 +96,24 @@ module gfh_tb_tests_load;
     end
   endtask
 
+  // TARGET LINES
+  // One line per target of the requirements, which CI prints from the log
+  function automatic void target_line(string name, string figure, string bound, string verdict);
+    /*verilator no_inline_task*/
+    $display("target %s: %s, against %s: %s", name, figure, bound, verdict);
+  endfunction
+
+  function automatic void completion_line(string verdict);
+    /*verilator no_inline_task*/
+    target_line("UL completion", $sformatf(
+                "worst %0.2f us (%0d cycles, symbol %0d) over %0d symbols",
+                real'(worst_completion) / 614.4,
+                worst_completion,
+                worst_completion_sym,
+                ul_symbols_checked
+                ), $sformatf("at most %0.0f us", COMPLETION_MAX_US), verdict);
+  endfunction
+
   // Time from each symbol's last RE on radio RX to the end of its last frame on MAC TX, taken once
   // the symbol's transmit window has closed
   task automatic ul_completion(int first_sym);
@@ -112,11 +132,13 @@ module gfh_tb_tests_load;
         worst_completion = completion;
         worst_completion_sym = sym;
       end
-      if (completion > COMPLETION_MAX)
+      if (completion > COMPLETION_MAX) begin
+        completion_line("missed");
         tb_fail(
             $sformatf(
             "uplink symbol %0d completed %0d cycles after its last RE, over 30 us", sym, completion
             ));
+      end
       ul_symbols_checked++;
     end
   endtask
@@ -183,6 +205,7 @@ module gfh_tb_tests_load;
     real wall_s;
     real rate;
     real bound;
+    string verdict;
     /*verilator no_inline_task*/
     wall_start = wall_us();
     if (!$value$plusargs("slots=%d", slots)) slots = 40;
@@ -222,8 +245,25 @@ module gfh_tb_tests_load;
       ul_completion(first);
     join
 
-    // Counters once the last transmit window has closed
+    // Targets, printed before the checks below so that a miss still shows its figure
     tb_top.u_env.wait_rx_idle();
+    tb_top.u_env.counter(C_ING_DROP, ing_drops);
+    tb_top.u_env.counter(C_UNDERRUN, underruns);
+    bound = real'(rate_mbps) * 1.0e6 / 8.0 * 2.0e-6 + real'(bucket_bytes);
+    if (ing_drops != 0 || underruns != 0) verdict = "missed";
+    else if (slots < TARGET_SLOTS)
+      verdict = $sformatf("not shown, %0d of %0d slots", slots, TARGET_SLOTS);
+    else verdict = "met";
+    target_line("DL sustained load", $sformatf(
+                "%0d ingress drops and %0d underruns over %0d slots", ing_drops, underruns, slots),
+                $sformatf("zero of each over %0d slots", TARGET_SLOTS), verdict);
+    completion_line(ul_symbols_checked == slots * 14 ? "met" : "missed");
+    target_line("UL burst bound", $sformatf(
+                "peak %0d bytes in a 2 us window", tb_top.u_mac.window_peak), $sformatf(
+                "at most %0.0f bytes (rate x 2 us + bucket)", bound),
+                real'(tb_top.u_mac.window_peak) <= bound ? "met" : "missed");
+
+    // Counters once the last transmit window has closed
     tb_top.u_env.check_model_counters("end of test");
     tb_top.u_env.check_dl_clean(0);
     tb_top.u_env.check_dl_clean(1);
@@ -238,13 +278,10 @@ module gfh_tb_tests_load;
               ));
     if (ul_symbols_checked != slots * 14)
       tb_fail($sformatf("%0d uplink symbols timed of %0d", ul_symbols_checked, slots * 14));
-    tb_top.u_env.counter(C_ING_DROP, ing_drops);
-    tb_top.u_env.counter(C_UNDERRUN, underruns);
 
     // Figures
     wall_s = real'(wall_us() - wall_start) / 1.0e6;
     rate   = real'(cyc_now()) / wall_s;
-    bound  = real'(rate_mbps) * 1.0e6 / 8.0 * 2.0e-6 + real'(bucket_bytes);
     tb_info($sformatf(
             "full_load: %0d slots, %0d bursts, %0d radio TX packets checked, %0d MAC TX frames, least burst slack %0d cycles, worst UL completion at symbol %0d",
             slots,

@@ -193,6 +193,11 @@ module tb_top;
   gfh_tb_tests_csr u_tests_csr ();
   gfh_tb_tests_sect u_tests_sect ();
   gfh_tb_tests_small u_tests_small ();
+  gfh_tb_tests_cov u_tests_cov ();
+  gfh_tb_tests_mut u_tests_mut ();
+`ifdef GFH_COVERAGE
+  gfh_tb_cover u_cover ();
+`endif
 
   // CORE RESET
   initial begin
@@ -294,6 +299,7 @@ module tb_top;
       "dl_sect_reject": u_tests_sect.dl_sect_reject();
       "dl_commit_race": u_tests_sect.dl_commit_race();
       "dl_small_frames": u_tests_small.dl_small_frames();
+      "dl_sect_overlap_later": u_tests_mut.dl_sect_overlap_later();
       // uplink
       "ul_basic": u_tests_ul.ul_basic();
       "ul_commit_first_symbol": u_tests_ul.ul_commit_first_symbol();
@@ -310,9 +316,21 @@ module tb_top;
       "ul_sect_reject": u_tests_sect.ul_sect_reject();
       "ul_commit_race": u_tests_sect.ul_commit_race();
       "ul_small_frames": u_tests_small.ul_small_frames();
+      "ul_small_stall": u_tests_mut.ul_small_stall();
+      "ul_slot_fields": u_tests_mut.ul_slot_fields();
+      "ul_step_discard": u_tests_mut.ul_step_discard();
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();
+      // coverage
+      "cov_ul_commit_pending": u_tests_cov.cov_ul_commit_pending();
+      "cov_underrun": u_tests_cov.cov_underrun();
+      "cov_stream_counters": u_tests_cov.cov_stream_counters();
+      "cov_cplane_queue_full": u_tests_cov.cov_cplane_queue_full();
+      "cov_ul_stall_drops": u_tests_cov.cov_ul_stall_drops();
+      "cov_mac_reset_tx": u_tests_cov.cov_mac_reset_tx();
+      "cov_core_reset_stall": u_tests_cov.cov_core_reset_stall();
+      "cov_dl_write_stall": u_tests_cov.cov_dl_write_stall();
       // full load
       "full_load": u_tests_load.full_load();
       default: tb_fail("unknown test");

@@ -55,7 +55,7 @@ register header is `include/gfh_regs.h`.
 
 ## Building and testing
 
-Test command: `make lint elab test`
+Test command: `make lint elab test formal`
 
 | Target | What it runs |
 |---|---|
@@ -63,10 +63,14 @@ Test command: `make lint elab test`
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, the top-level tests of `dv/tb/tests.list`, the register header check, the C model self-check and the numerical target |
 | `make numerics` | the numerical-accuracy target alone |
+| `make formal` | SymbiYosys proofs of `formal/` at small sizes: jitter buffer bitmap, shaper bound, egress sequence IDs |
+| `make coverage` | line, branch and cover-point coverage of every unit and top-level test, outside CI for now |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, outside CI for now |
 | `make full-load` | the 40-slot run of both carriers and directions, outside CI |
 | `make synth` | unit-by-unit ASAP7 synthesis and timing with the OpenROAD flow, outside CI, results in `doc/synthesis.rst` |
 
-The tools are Verilator 5.052, slang, Yosys with read_slang and Python 3 with NumPy. `.ci/run`
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Bitwuzla, eqy, ccache
+and Python 3 with NumPy. `.ci/run`
 installs the Debian packages it needs and runs the test command.
 
 ## Measured results
@@ -79,30 +83,51 @@ installs the Debian packages it needs and runs the test command.
 | C model DL error against NumPy, 256-QAM at −12 dBFS | below −65 dB | −86.0 dB at every width 8 to 16 | `make numerics` |
 | C model error against the uncompressed source, width 16 | below −65 dB | −86.0 dB | `make numerics` |
 | Compression and beamforming bit-exact to the C model | bit-exact | bit-exact in every unit and top-level test | `make test` |
-| Full-size simulation rate | at least 40,000 core cycles per second | 27,172 core cycles per second | `make full-load` |
+| Full-size simulation rate | at least 40,000 core cycles per second | 27,172 core cycles per second, with the earlier `-O1` and `-O2` builds on an idle machine | `make full-load` |
+| DL at the section limit, 64 sections of 4 or 5 PRBs per stream, one U-plane frame each | zero drops and underruns, bit-exact | 0 drops, 0 underruns, bit-exact over 14 symbols | `make test` (`dl_small_frames`) |
+| UL at the section limit, shaper at 20 Gb/s | within 30 us | worst 14.46 us, burst peak 6,152 of 23,000 bytes | `make test` (`ul_small_frames`) |
+| Longest APB access | stated in the register map | 30 cycles, asserted in every test | `make test` (`csr_access_bound`) |
 
-The full-load run takes about 8 minutes of simulation after a 7-minute build, so CI runs the shorter tests of `make test` instead, among
-them `dl_two_carriers` and `ul_two_carriers` at full size over 2 symbols.
+The full-load run takes about 11 minutes of one core after its build, so CI runs the shorter tests of
+`make test` instead, among them `dl_two_carriers`, `ul_two_carriers`, `dl_small_frames` and
+`ul_small_frames` at full size.
+
+### Proofs, coverage and mutants
+
+| Check | Result | Make target |
+|---|---|---|
+| Jitter buffer ring and valid bitmap, 2 PRBs per symbol | proved by k-induction (k = 4 and 8) | `make formal` |
+| Shaper bound, rate and bucket fixed | proved by k-induction (k = 8) | `make formal` |
+| Shaper with the bucket written at run time | bounded, no failure to depth 24 | `make formal` |
+| Egress sequence IDs through cuts and resets | proved by k-induction (k = 12) | `make formal` |
+| Line and branch coverage over `rtl/` | 99.8% of lines and 99.6% of branches after 26 listed exclusions, every cover point hit except the full transmit queue and the range rejects, excluded with their reasons | `make coverage` |
+| Mutants | 26 killed, 1 proved equivalent with eqy, 2 waived with their reasons, and M14 caught by `ul_step_discard` only in a run with assertions non-fatal, before the slack assertion was fixed | `make mutants` |
+
+The coverage and mutant figures come from runs of those targets on this machine before the last
+changes to the transmit scheduler's assertions. Neither target is in the test command yet, because
+together they need about 76 minutes of CPU time.
 
 ## Known issues
 
-- The full-size run simulates 27,172 core cycles per second against the 40,000 it needs to fit CI,
-  so the 40-slot targets are measured by `make full-load` outside CI.
-- Coverage, formal proofs, mutants and layout are not built yet.
-- `make synth` times all 13 units before placement. The beamformer and combiner still fail setup at
-  the slow corner by 31.7 ps and 15.4 ps on 3 endpoints each, from a skew register through the
-  fan-out to 16 partial multipliers. Input-port hold fails by 6.6 ps in the ingress and play-out
-  runs, before hold repair. Figures are in `doc/synthesis.rst`.
+- The full-load run is outside CI. It needs about 11 minutes of one core, which together with
+  coverage and mutants would take CI past its half-hour aim.
+- `make coverage` and `make mutants` run outside CI, and layout is not built yet.
+- `make synth` times all 13 units before placement. The beamformer and combiner fail setup at the
+  slow corner by 49.3 ps (2 endpoints) and 24.4 ps (4 endpoints), inside the 16 × 8 partial multiply
+  of `gfh_cmac`, after two attempts. The earlier structure measured −31.7 ps and −15.4 ps in one run
+  and −82.9 ps and −30.8 ps in another. The weight store was not rerun after its commit change.
+  Input-port hold fails by 6.6 ps in the ingress and play-out runs, before hold repair. Figures are
+  in `doc/synthesis.rst`.
+- The paths between units have not been timed at full size yet.
 - The two RAM wrappers repeat the same macro-shape selection under `GFH_ASAP7_MACROS`, which could
   move into one shared function.
 - At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
   core cycles before the reset was seen, is counted in `TX_FRAMES` although the MAC may not have
   received it whole. Only the counter is affected.
-- The jitter buffer's "ring slot held by another symbol" early case cannot occur, because ring tags
-  follow the head. The check is kept as specified.
-- `RSN_UL_LOAD` is never reported, because the uplink load equals the downlink load, which is checked
-  first.
-- Back-to-back minimum-size uplink frames cannot fill the port, because a frame is released only after
-  the MAC has taken the first beat of the frame in front.
-- The model has no configuration-check function, so `csr_reject` takes its expected reasons from the
-  rules in `doc/registers.rst`, one broken rule per write.
+- Back-to-back uplink frames of 13 beats (104 bytes) or fewer cannot fill the port, because a frame is
+  released only after the MAC has taken the first beat of the frame in front. 60-byte frames reach
+  about 76% of the port. Frames of 4 PRBs or more at 9 bits fill it.
+- The MAC model takes TX frames at 25 Gb/s of frame bytes, without the 24 bytes of preamble, FCS and
+  gap of each frame, so measured uplink completions are shorter than on a real port.
+- `DL_REJ_RANGE` and `UL_REJ_RANGE` count only a section whose carrier configuration changes between
+  the receive checks and the section table, and no test reaches that case.
