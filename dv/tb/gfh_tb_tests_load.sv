@@ -35,6 +35,12 @@ module gfh_tb_tests_load;
     );
   endfunction
 
+  // Processor time of the simulator in microseconds, which a loaded machine hardly changes
+  function automatic longint cpu_us();
+    /*verilator no_inline_task*/
+    return $c64("(int64_t)std::clock() * 1000000 / CLOCKS_PER_SEC");
+  endfunction
+
   // TRAFFIC
   // One full-band 14-symbol section per stream and direction
   task automatic send_slot_sections(int slot);
@@ -200,14 +206,17 @@ module gfh_tb_tests_load;
     int first;
     int slot;
     longint wall_start;
+    longint cpu_start;
     longint ing_drops;
     longint underruns;
     real wall_s;
+    real cpu_s;
     real rate;
     real bound;
     string verdict;
     /*verilator no_inline_task*/
     wall_start = wall_us();
+    cpu_start  = cpu_us();
     if (!$value$plusargs("slots=%d", slots)) slots = 40;
     if (slots < 1) tb_fail("+slots must be at least 1");
     first = 2600 * 14;
@@ -282,6 +291,7 @@ module gfh_tb_tests_load;
     // Figures
     wall_s = real'(wall_us() - wall_start) / 1.0e6;
     rate   = real'(cyc_now()) / wall_s;
+    cpu_s  = real'(cpu_us() - cpu_start) / 1.0e6;
     tb_info($sformatf(
             "full_load: %0d slots, %0d bursts, %0d radio TX packets checked, %0d MAC TX frames, least burst slack %0d cycles, worst UL completion at symbol %0d",
             slots,
@@ -292,7 +302,7 @@ module gfh_tb_tests_load;
             worst_completion_sym
             ));
     tb_info($sformatf(
-            "full_load: ingress drops %0d, underruns %0d, worst UL completion %0d cycles (%0.2f us), burst peak %0d bytes of bound %0.0f, rate %0.0f cycles/s, wall %0.1f s",
+            "full_load: ingress drops %0d, underruns %0d, worst UL completion %0d cycles (%0.2f us), burst peak %0d bytes of bound %0.0f, rate %0.0f cycles/s, wall %0.1f s, cpu %0.1f s (%0.0f cycles/s)",
             ing_drops,
             underruns,
             worst_completion,
@@ -300,7 +310,9 @@ module gfh_tb_tests_load;
             tb_top.u_mac.window_peak,
             bound,
             rate,
-            wall_s
+            wall_s,
+            cpu_s,
+            real'(cyc_now()) / cpu_s
             ));
   endtask
 
