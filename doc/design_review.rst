@@ -72,8 +72,9 @@ First review
      - medium
      - One 40-slot run measures the three targets with both directions loaded, coverage reuses it and
        mutants map to short tests.
-     - ``make full-load``, which reports 27,172 simulated cycles per second, short of the 40,000
-       target, so the 40-slot run stays outside CI
+     - ``full_load`` in ``make test``, started first so that the other tests run beside it. It
+       simulates about 21,000 cycles per second of CPU time, short of the 40,000 budget, and its 40
+       slots take about 10 minutes of one core.
 
 Second review
 -------------

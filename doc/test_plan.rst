@@ -344,11 +344,12 @@ A shortened run reports the sustained-load target as not shown. The closing line
 .. code-block:: none
 
    full_load: ingress drops 0, underruns 0, worst UL completion N cycles (X us), burst peak B bytes
-   of bound M, rate R cycles/s, wall W s
+   of bound M, rate R cycles/s, wall W s, cpu C s (Q cycles/s)
 
 The burst peak is the largest byte count at the MAC TX port in any 2 us window, and the bound is
-rate × 2 us + bucket. The rate is core cycles simulated per second of wall time over the whole run.
-It depends on the machine, so it is printed and not checked.
+rate × 2 us + bucket. The rate is core cycles simulated per second of wall time over the whole run,
+and the second rate is per second of processor time, which other work on a shared machine changes
+far less. Both depend on the machine, so they are printed and not checked.
 
 Coverage
 --------
@@ -386,9 +387,8 @@ We count the figures as follows.
 not hit, when a test's coverage file is missing (a failing test writes none), or when a line of the
 coverage data or of the exclusion file cannot be parsed.
 
-With ``JOBS=3`` on a shared 8-core machine, the coverage build took about 5 minutes and the runs about
-12 minutes, 38 CPU minutes in all. The two commit race tests are the longest runs, at about 4 minutes
-each.
+With ``JOBS=3`` on a shared 8-core machine, the coverage build took about 4 minutes and the runs about
+8 minutes, 32 CPU minutes in all.
 
 The cover points sample the ports of ``gfh_top`` and, through hierarchical references, the internal
 signals that they name below.

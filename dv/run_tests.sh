@@ -13,8 +13,10 @@ cov=${COVERAGE_DIR:-}
 known=$(sed -n 's/^- `test:\([A-Za-z0-9_]*\)`.*/\1/p' README.md)
 
 run_one() {
-  local name=$1 cmd=$2 log="$logs/$1.log"
-  if timeout 900 bash -c "$cmd" >"$log" 2>&1 && grep -q "^PASS $name\$" "$log"; then
+  local name=$1 cmd=$2 log="$logs/$1.log" limit=900
+  # The 40-slot full-load run needs about 10 minutes of one core.
+  [ "$name" = full_load ] && limit=3600
+  if timeout "$limit" bash -c "$cmd" >"$log" 2>&1 && grep -q "^PASS $name\$" "$log"; then
     echo "PASS $name"
   else
     echo "FAIL $name ($log)"
@@ -25,6 +27,8 @@ export logs
 
 {
   if [ -z "$cov" ]; then
+    # Longest first, so that the rest run beside it
+    printf '%s\0%s\0' full_load "$build/top/Vtb_top +test=full_load +seed=46 +verilator+rand+reset+2 +verilator+seed+46"
     printf '%s\0%s\0' regs "$build/regs/gfh_regs_tb"
     printf '%s\0%s\0' model "python3 dv/model/model_check.py"
     printf '%s\0%s\0' numerics "python3 dv/model/numerics.py"

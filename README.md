@@ -66,7 +66,7 @@ Test command: `make lint elab test formal`
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes: jitter buffer bitmap, shaper bound, egress sequence IDs |
 | `make coverage` | line, branch and cover-point coverage of every unit and top-level test, outside CI for now |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, outside CI for now |
-| `make full-load` | the 40-slot run of both carriers and directions, outside CI |
+| `make full-load` | the 40-slot run of both carriers and directions alone, which `make test` also runs |
 | `make synth` | unit-by-unit ASAP7 synthesis and timing with the OpenROAD flow, outside CI, results in `doc/synthesis.rst` |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Bitwuzla, eqy, ccache
@@ -77,20 +77,19 @@ installs the Debian packages it needs and runs the test command.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| DL sustained load, both carriers at 273 PRBs, 4 layers, 9-bit BFP, line-rate bursts in random order | zero ingress drops and zero radio-port underruns over 40 slots | 0 drops and 0 underruns over 40 slots, every carrier-symbol bit-exact to the C model | `make full-load` |
-| UL completion at full allocation, shaper at 20 Gb/s | every symbol's packets leave within 30 us of its last RE | worst symbol 2.50 us over 560 symbols | `make full-load` |
-| UL burst bound over any 2 us | at most rate × interval + bucket (23,000 bytes) | peak 6,232 bytes | `make full-load` |
+| DL sustained load, both carriers at 273 PRBs, 4 layers, 9-bit BFP, line-rate bursts in random order | zero ingress drops and zero radio-port underruns over 40 slots | 0 drops and 0 underruns over 40 slots, every carrier-symbol bit-exact to the C model | `make test` (`full_load`) |
+| UL completion at full allocation, shaper at 20 Gb/s | every symbol's packets leave within 30 us of its last RE | worst symbol 2.50 us over 560 symbols | `make test` (`full_load`) |
+| UL burst bound over any 2 us | at most rate × interval + bucket (23,000 bytes) | peak 6,232 bytes | `make test` (`full_load`) |
 | C model DL error against NumPy, 256-QAM at −12 dBFS | below −65 dB | −86.0 dB at every width 8 to 16 | `make numerics` |
 | C model error against the uncompressed source, width 16 | below −65 dB | −86.0 dB | `make numerics` |
 | Compression and beamforming bit-exact to the C model | bit-exact | bit-exact in every unit and top-level test | `make test` |
-| Full-size simulation rate | at least 40,000 core cycles per second | 27,172 core cycles per second, with the earlier `-O1` and `-O2` builds on an idle machine | `make full-load` |
+| Full-size simulation rate | at least 40,000 core cycles per second | about 21,000 core cycles per second of processor time, so the 40 slots take about 10 minutes of one core | `make test` (`full_load`) |
 | DL at the section limit, 64 sections of 4 or 5 PRBs per stream, one U-plane frame each | zero drops and underruns, bit-exact | 0 drops, 0 underruns, bit-exact over 14 symbols | `make test` (`dl_small_frames`) |
 | UL at the section limit, shaper at 20 Gb/s | within 30 us | worst 14.46 us, burst peak 6,152 of 23,000 bytes | `make test` (`ul_small_frames`) |
 | Longest APB access | stated in the register map | 30 cycles, asserted in every test | `make test` (`csr_access_bound`) |
 
-The full-load run takes about 11 minutes of one core after its build, so CI runs the shorter tests of
-`make test` instead, among them `dl_two_carriers`, `ul_two_carriers`, `dl_small_frames` and
-`ul_small_frames` at full size.
+`make test` starts the full-load run first and runs the other tests beside it, and prints one line per
+target with its figure and verdict.
 
 ### Proofs, coverage and mutants
 
@@ -109,8 +108,8 @@ together they need about 76 minutes of CPU time.
 
 ## Known issues
 
-- The full-load run is outside CI. It needs about 11 minutes of one core, which together with
-  coverage and mutants would take CI past its half-hour aim.
+- The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
+  budgeted at, so `make test` takes about 10 minutes more than its other tests need.
 - `make coverage` and `make mutants` run outside CI, and layout is not built yet.
 - `make synth` times all 13 units before placement. The beamformer and combiner fail setup at the
   slow corner by 49.3 ps (2 endpoints) and 24.4 ps (4 endpoints), inside the 16 × 8 partial multiply
