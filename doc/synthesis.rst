@@ -3,9 +3,10 @@ Synthesis and timing
 
 We synthesize the full-size design for the ASAP7 PDK with the OpenROAD flow scripts and time the
 netlist with OpenSTA, setup at the slow corner (WC) and hold at the fast corner (BC). ``make synth``
-runs it outside CI. It needs ``FLOW_HOME`` to point to the flow directory, takes about an hour on two
-cores, and writes one folder per unit under ``build/synth/`` with the combined figures in
-``build/synth/summary.txt``.
+runs it outside CI. It needs ``FLOW_HOME`` to point to the flow directory, takes one to two hours on
+two cores, and writes one folder per unit under ``build/synth/`` with the combined figures in
+``build/synth/summary.txt``. ``make sta-top`` then links the unit netlists under the top level and
+times the paths between units.
 
 Flow
 ----
@@ -26,8 +27,10 @@ runs the steps below for each unit, two units at a time.
   in ``synth_paths.txt`` beside the unit's ``synth_timing.txt``.
 
 The timing has no wire parasitics and ideal clocks, so it measures the logic depth that the RTL sets.
-The section table is run with ``UL = 1``, the larger of its two instances because it adds the section
-lists. The two weight stores are identical, so one run covers both.
+The section table and the weight store are instantiated twice with different parameters, and each
+instance has its own run. ``gfh_sect_table`` is the uplink table (``UL = 1``) and ``gfh_sect_table_dl``
+the downlink one. ``gfh_weight_store`` takes the play-out boundary latency and ``gfh_weight_store_ul``
+the capture one, both from the package.
 
 RAM macros
 ----------
@@ -144,10 +147,10 @@ the RTL.
 Results
 -------
 
-The figures below are from ``make synth`` on the current RTL, where a complete run of the 13 units
-takes 58 minutes on two cores. Setup is at WC and hold at BC. A slack is the worst over the unit in
-picoseconds, and the hold column gives the MAC clock in parentheses where a unit has one. Cells are
-the mapped Yosys count, macros included, before the fan-out buffers.
+The figures below are from ``make synth`` on the RTL of commit ab65dc8, where a complete run of the 15
+units took 90 minutes on two cores of a shared machine. Setup is at WC and hold at BC. A slack is the
+worst over the unit in picoseconds, and the hold column gives the MAC clock in parentheses where a
+unit has one. Cells are the mapped Yosys count, macros included, before the fan-out buffers.
 
 .. list-table::
    :header-rows: 1
@@ -161,7 +164,7 @@ the mapped Yosys count, macros included, before the fan-out buffers.
      - Hold slack
      - Failing hold endpoints
    * - ``gfh_time_base``
-     - 6,230
+     - 6,231
      - 0
      - 707.7
      -
@@ -169,15 +172,15 @@ the mapped Yosys count, macros included, before the fan-out buffers.
      - 33.2
      - 0
    * - ``gfh_csr``
-     - 52,738
+     - 53,243
      - 0
-     - 568.8
+     - 659.0
      -
      - 0
      - 35.7
      - 0
    * - ``gfh_ingress``
-     - 24,432
+     - 24,433
      - 6
      - 530.7
      - 1,548.4
@@ -192,26 +195,42 @@ the mapped Yosys count, macros included, before the fan-out buffers.
      - 0
      - 40.4
      - 0
-   * - ``gfh_sect_table`` (UL = 1)
-     - 122,762
+   * - ``gfh_sect_table``
+     - 122,763
      - 272
      - 490.6
      -
      - 0
      - 10.4
      - 0
-   * - ``gfh_dl_jb``
-     - 150,102
+   * - ``gfh_sect_table_dl``
+     - 106,825
      - 160
-     - 405.7
+     - 340.5
+     -
+     - 0
+     - 10.4
+     - 0
+   * - ``gfh_dl_jb``
+     - 155,162
+     - 160
+     - 435.5
      -
      - 0
      - 22.1
      - 0
    * - ``gfh_weight_store``
-     - 54,280
+     - 56,395
      - 16
-     - 588.2
+     - 475.1
+     -
+     - 0
+     - 24.5
+     - 0
+   * - ``gfh_weight_store_ul``
+     - 58,825
+     - 16
+     - 495.7
      -
      - 0
      - 24.5
@@ -233,7 +252,7 @@ the mapped Yosys count, macros included, before the fan-out buffers.
      - 23.7
      - 0
    * - ``gfh_playout``
-     - 21,661
+     - 21,662
      - 6
      - 468.1
      -
@@ -249,15 +268,15 @@ the mapped Yosys count, macros included, before the fan-out buffers.
      - 15.4
      - 0
    * - ``gfh_tx_sched``
-     - 27,711
+     - 28,499
      - 16
-     - 214.7
+     - 290.2
      -
      - 0
      - 9.4
      - 0
    * - ``gfh_egress``
-     - 25,632
+     - 25,633
      - 4
      - 246.1
      - 1,701.3
@@ -265,8 +284,7 @@ the mapped Yosys count, macros included, before the fan-out buffers.
      - 22.1 (MAC 36.0)
      - 0
 
-The units as run add up to 863,761 cells, and the second weight store and the downlink section table
-come on top.
+The 15 runs add up to 1,037,884 cells, one run for every unit instance of the top level.
 
 Setup fails in the beamformer and the combiner, by at most 50 ps over two and four endpoints. Every
 path stays inside one ``gfh_cmac``, from an operand register to a partial product. The flop and its
@@ -308,19 +326,141 @@ chain stage, gave −31.7 and −82.9 ps for the beamformer and −15.4 and −3
      - ``g_stage[3].g_layer[0].u_cmac.partial_hi_r[3][22]``
      - −2.3
 
-Every other unit meets setup with at least 214 ps to spare. The hold failures are all input ports
+Every other unit meets setup with at least 246 ps to spare. The hold failures are all input ports
 that write a register file directly: ``i_tb`` into the ingress side FIFO, and ``i_bf_y`` and
 ``i_bf_user`` into the play-out FIFO. The port arrives at 43 ps against the macro's 50 ps hold. In the
-design these ports are driven by flops, which take 44 ps at the fast corner, and the layout's hold
-repair covers what is left.
+design these ports are driven by flops, and with their real drivers both paths meet hold (next
+section).
+
+Paths between units
+-------------------
+
+The unit runs give every unit port 20 % of the period on each side, which adds up only where a flop
+drives the port. ``make sta-top`` times the paths between units once at full size, on the unit
+netlists of ``make synth``, and runs outside CI.
+
+- The flow synthesizes ``gfh_top`` with every unit as a black box (``SYNTH_BLACKBOXES``). What is left
+  is the glue of the top level, 3,482 cells: the OR trees that merge the counter and interrupt events,
+  and the split of the C-plane record valid by direction.
+- ``syn/sta_top.tcl`` links the glue and the 15 unit netlists (``1_2_yosys.v`` of each run) under
+  ``gfh_top`` in OpenROAD, flat, 1,041,366 cells in all. Every instance takes the run with its own
+  parameters, so ``u_dl_sect_table`` and ``u_ul_weights`` take the ``gfh_sect_table_dl`` and
+  ``gfh_weight_store_ul`` netlists, renamed. The Verilog reader takes no parameter lists, so
+  ``syn/synth.mk`` strips them from the glue netlist.
+- ``syn/constraint.sdc`` is read at the top ports, so both clocks and all port delays are those of the
+  block. ``repair_design -pre_placement`` then buffers the whole design as in the unit runs, which adds
+  158,095 buffers.
+- Every top-level net is traced from the unit pins that it reaches, back through the glue cells, to
+  the unit pins or input ports that drive it. For every pair of driving and receiving unit, OpenSTA
+  reports the paths through the driving pins and then the receiving pins, setup at WC and hold at BC.
+  A path that passes a unit without a register counts for both of its crossings.
+
+The figures of every pair go to ``top_timing.txt`` and the worst setup and hold path of every pair to
+``top_paths.txt``, in ``build/synth/gfh_top_glue/reports/asap7/gfh_top_glue/base/``. The run below is
+on the unit netlists of the table above, all from commit ab65dc8. It took 27 minutes on one core. Its
+memory peak was not recorded, and a run of the same script on an earlier commit peaked at 6.6 GB.
+
+Every crossing meets setup at WC and hold at BC, and no endpoint fails. Slacks are in picoseconds, and
+the last two rows take the ports of the top level together.
+
+===================  ===================  =============  ============  =======================
+Driving unit         Receiving unit       Setup WC (ps)  Hold BC (ps)  Failing (setup, hold)
+===================  ===================  =============  ============  =======================
+``u_bfp_decomp``     ``u_dl_jb``          1,257.7        62.5          0, 0
+``u_bfp_decomp``     ``u_ingress``        792.1          73.5          0, 0
+``u_csr``            ``u_dl_jb``          874.6          93.9          0, 0
+``u_csr``            ``u_dl_sect_table``  538.4          100.9         0, 0
+``u_csr``            ``u_dl_weights``     1,076.2        63.0          0, 0
+``u_csr``            ``u_egress``         967.8          51.4          0, 0
+``u_csr``            ``u_ingress``        725.0          83.9          0, 0
+``u_csr``            ``u_playout``        663.4          67.0          0, 0
+``u_csr``            ``u_tx_sched``       500.0          37.8          0, 0
+``u_csr``            ``u_ul_capture``     666.2          83.0          0, 0
+``u_csr``            ``u_ul_sect_table``  691.7          99.2          0, 0
+``u_csr``            ``u_ul_weights``     1,005.8        63.0          0, 0
+``u_dl_beamformer``  ``u_playout``        1,210.9        9.8           0, 0
+``u_dl_jb``          ``u_bfp_decomp``     572.6          117.6         0, 0
+``u_dl_jb``          ``u_csr``            1,391.0        79.3          0, 0
+``u_dl_jb``          ``u_playout``        990.9          60.2          0, 0
+``u_dl_sect_table``  ``u_csr``            1,387.6        71.2          0, 0
+``u_dl_sect_table``  ``u_playout``        1,433.9        47.6          0, 0
+``u_dl_weights``     ``u_csr``            1,129.1        72.3          0, 0
+``u_dl_weights``     ``u_playout``        1,425.6        75.9          0, 0
+``u_egress``         ``u_csr``            1,207.7        78.9          0, 0
+``u_egress``         ``u_tx_sched``       701.1          48.9          0, 0
+``u_egress``         ``u_ul_capture``     613.9          42.2          0, 0
+``u_ingress``        ``u_bfp_decomp``     971.9          66.3          0, 0
+``u_ingress``        ``u_csr``            1,383.3        69.0          0, 0
+``u_ingress``        ``u_dl_sect_table``  1,290.0        62.0          0, 0
+``u_ingress``        ``u_ul_sect_table``  1,307.6        62.0          0, 0
+``u_playout``        ``u_csr``            1,119.0        78.8          0, 0
+``u_playout``        ``u_dl_beamformer``  1,473.4        36.7          0, 0
+``u_playout``        ``u_dl_jb``          643.7          51.7          0, 0
+``u_playout``        ``u_dl_sect_table``  772.8          37.2          0, 0
+``u_playout``        ``u_dl_weights``     636.2          52.6          0, 0
+``u_time_base``      ``u_csr``            797.8          80.8          0, 0
+``u_time_base``      ``u_dl_jb``          1,361.0        93.4          0, 0
+``u_time_base``      ``u_dl_sect_table``  1,416.5        80.5          0, 0
+``u_time_base``      ``u_egress``         623.5          69.1          0, 0
+``u_time_base``      ``u_ingress``        1,363.7        24.5          0, 0
+``u_time_base``      ``u_playout``        789.5          69.1          0, 0
+``u_time_base``      ``u_tx_sched``       1,063.2        64.6          0, 0
+``u_time_base``      ``u_ul_capture``     752.6          62.9          0, 0
+``u_time_base``      ``u_ul_sect_table``  1,416.5        80.5          0, 0
+``u_tx_sched``       ``u_csr``            1,090.3        93.1          0, 0
+``u_tx_sched``       ``u_egress``         471.0          62.5          0, 0
+``u_tx_sched``       ``u_ul_sect_table``  1,190.5        37.2          0, 0
+``u_ul_capture``     ``u_csr``            1,373.7        91.3          0, 0
+``u_ul_capture``     ``u_egress``         613.9          97.7          0, 0
+``u_ul_capture``     ``u_tx_sched``       835.8          65.0          0, 0
+``u_ul_capture``     ``u_ul_combiner``    1,264.6        36.7          0, 0
+``u_ul_capture``     ``u_ul_sect_table``  816.5          37.2          0, 0
+``u_ul_capture``     ``u_ul_weights``     700.7          37.6          0, 0
+``u_ul_combiner``    ``u_ul_capture``     1,279.4        36.7          0, 0
+``u_ul_sect_table``  ``u_csr``            1,388.7        70.7          0, 0
+``u_ul_sect_table``  ``u_tx_sched``       133.9          81.7          0, 0
+``u_ul_sect_table``  ``u_ul_capture``     1,450.0        60.9          0, 0
+``u_ul_weights``     ``u_csr``            1,101.5        84.2          0, 0
+``u_ul_weights``     ``u_ul_capture``     1,427.4        77.8          0, 0
+input ports          every unit           375.7          22.1          0, 0
+every unit           output ports         947.5          42.2          0, 0
+===================  ===================  =============  ============  =======================
+
+Setup is tightest from the uplink section table into the transmit scheduler, at 133.9 ps. The path
+starts at the row-select register of the section-list RAM wrapper and runs through its buffer tree
+and the macro read multiplexer to ``o_list_sect``, 674 ps. In ``gfh_tx_copy`` the PRB count of the
+section is then compared with nine multiples of the PRBs per packet and the results are summed into
+the packet count, 811 ps. The next closest crossings are the grant of the transmit scheduler into
+egress (471.0 ps) and the shaper settings of the CSR block into the transmit scheduler (500.0 ps).
+
+Four crossings have a combinational path through a unit:
+
+- the buffer request of egress through the bank-conflict check of the uplink capture buffer to its
+  grant and back into egress (613.9 ps, listed for both directions)
+- the core reset through ``o_ready`` of the decompressor into ingress (792.1 ps)
+- the core reset through egress into the shaper of the transmit scheduler (701.1 ps)
+- the core reset through the uplink capture to ``o_rrx_tready`` (948.9 ps)
+
+Hold is tightest where a flop of one unit writes a register file of another. The beamformer output
+register reaches the play-out FIFO with 9.8 ps to spare over the macro's 50 ps hold time, and the time
+base reaches the ingress side FIFO with 24.5 ps. These are the two hold failures of the unit runs,
+which go away with their real drivers. No input port of the top level misses hold in this run, the
+closest being ``i_rst_n`` at 22.1 ps. Over the whole linked design the worst setup slack is −49.3 ps,
+inside the beamformer as in the unit table, and the worst hold slack is 9.4 ps, the figure of the
+transmit scheduler's own run.
+
+Hold is checked with ideal clocks and no clock uncertainty, before clock-tree synthesis and hold
+repair. Margins of 10 to 25 ps can be smaller than the clock skew of the placed design, so the
+layout's hold repair must still be expected to buffer these paths.
 
 Limits
 ------
 
 - The timing is taken before placement, with no wire load, ideal clocks and no clock uncertainty. It
   bounds the logic depth only, and the layout run (``make pnr``) gives the signed-off figures.
-- Unit ports carry the 20 % budget of the SDC, not the actual paths between units, because the whole
-  design does not synthesize in one run.
+- In the unit runs, unit ports carry the 20 % budget of the SDC. The paths between units are timed
+  only by ``make sta-top``, on the same netlists, because the whole design does not synthesize in one
+  run.
 - Hold is checked before clock-tree synthesis and hold repair.
 - The fakeram macros are timing and layout views only. A gate-level simulation with them needs
   simulation models of our own, because the flow's models return X while a macro is not read and

@@ -2,8 +2,11 @@ GFH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 GFH_UNIT ?= gfh_top
 
 # DESIGN
+# A run of a unit with the parameters of its other instance, and the top level with every unit left
+# as a black box, take the module under another name.
+GFH_MODULE = $(patsubst %_dl,%,$(patsubst %_ul,%,$(patsubst %_glue,%,$(GFH_UNIT))))
 export PLATFORM = asap7
-export DESIGN_NAME = $(GFH_UNIT)
+export DESIGN_NAME = $(GFH_MODULE)
 export DESIGN_NICKNAME = $(GFH_UNIT)
 
 GFH_LISTS := $(addprefix $(GFH_ROOT)/rtl/,$(filter-out -F,$(shell cat $(GFH_ROOT)/rtl/gfh.f)))
@@ -11,9 +14,26 @@ export VERILOG_FILES = $(foreach list,$(GFH_LISTS),$(addprefix $(dir $(list)),$(
 export VERILOG_DEFINES = -DGFH_ASAP7_MACROS
 export SDC_FILE = $(GFH_ROOT)/syn/constraint.sdc
 
-# The uplink section table is the larger of the two, because it adds the section lists.
+# PARAMETERS OF THE TOP-LEVEL INSTANCES
 ifeq ($(GFH_UNIT),gfh_sect_table)
 export VERILOG_TOP_PARAMS = UL 1
+endif
+ifeq ($(GFH_UNIT),gfh_sect_table_dl)
+export VERILOG_TOP_PARAMS = UL 0
+endif
+ifeq ($(GFH_UNIT),gfh_weight_store)
+export VERILOG_TOP_PARAMS = BOUNDARY_LAT gfh_pkg::PLAYOUT_BOUNDARY_LAT
+endif
+ifeq ($(GFH_UNIT),gfh_weight_store_ul)
+export VERILOG_TOP_PARAMS = BOUNDARY_LAT gfh_pkg::CAPTURE_BOUNDARY_LAT
+endif
+
+# TOP-LEVEL GLUE
+GFH_TOP_UNITS = gfh_time_base gfh_csr gfh_ingress gfh_bfp_decomp gfh_sect_table gfh_dl_jb \
+	gfh_weight_store gfh_dl_beamformer gfh_ul_combiner gfh_playout gfh_ul_capture gfh_tx_sched \
+	gfh_egress
+ifeq ($(GFH_UNIT),gfh_top_glue)
+export SYNTH_BLACKBOXES = $(GFH_TOP_UNITS)
 endif
 
 # SYNTHESIS
