@@ -92,5 +92,10 @@ formal:
 synth:
 	$(MAKE) -j 2 -f syn/synth.mk BUILD=$(BUILD)
 
+# Timing of the paths between units, on the unit netlists linked under the top level, outside CI
+.PHONY: sta-top
+sta-top:
+	$(MAKE) -j 2 -f syn/synth.mk BUILD=$(BUILD) sta-top
+
 clean:
 	rm -rf $(BUILD)

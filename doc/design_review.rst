@@ -173,3 +173,10 @@ shows that the behaviour holds.
      - Reason code 4 is no longer used. The held-slot case is the assertion ``a_slot_not_held`` in
        the jitter buffer, and the specification says so.
      - ``regs``, every DL test (assertion)
+   * - The beamformer and combiner missed setup at the slow corner, and the unit runs gave every
+       unit-to-unit net a fixed budget that adds up only where the driver is a flop.
+     - medium
+     - Every partial multiplier has its own operand register, which moves the worst path inside the
+       16 × 8 partial multiply, still 49.3 ps and 24.4 ps short after two attempts (a known issue).
+       The unit netlists are linked under the top level and the paths between units are timed.
+     - ``make synth``, ``make sta-top`` (no failing path between units)

@@ -67,7 +67,8 @@ Test command: `make lint elab test formal`
 | `make coverage` | line, branch and cover-point coverage of every unit and top-level test, outside CI for now |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, outside CI for now |
 | `make full-load` | the 40-slot run of both carriers and directions alone, which `make test` also runs |
-| `make synth` | unit-by-unit ASAP7 synthesis and timing with the OpenROAD flow, outside CI, results in `doc/synthesis.rst` |
+| `make synth` | ASAP7 synthesis and timing of the 15 unit instances with the OpenROAD flow, outside CI, results in `doc/synthesis.rst` |
+| `make sta-top` | timing of the paths between units, on the unit netlists linked under the top level, outside CI |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Bitwuzla, eqy, ccache
 and Python 3 with NumPy. `.ci/run`
@@ -114,10 +115,10 @@ together they need about 76 minutes of CPU time.
 - `make synth` times all 13 units before placement. The beamformer and combiner fail setup at the
   slow corner by 49.3 ps (2 endpoints) and 24.4 ps (4 endpoints), inside the 16 × 8 partial multiply
   of `gfh_cmac`, after two attempts. The earlier structure measured −31.7 ps and −15.4 ps in one run
-  and −82.9 ps and −30.8 ps in another. The weight store was not rerun after its commit change.
-  Input-port hold fails by 6.6 ps in the ingress and play-out runs, before hold repair. Figures are
-  in `doc/synthesis.rst`.
-- The paths between units have not been timed at full size yet.
+  and −82.9 ps and −30.8 ps in another. Figures are in `doc/synthesis.rst`.
+- `make sta-top` finds no failing path between units before placement, with ideal clocks. The
+  tightest are 133.9 ps of setup (UL section table into the transmit scheduler) and 9.8 ps of hold
+  (beamformer into the play-out FIFO), so hold repair in layout is still expected.
 - The two RAM wrappers repeat the same macro-shape selection under `GFH_ASAP7_MACROS`, which could
   move into one shared function.
 - At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
