@@ -263,7 +263,7 @@ module gfh_ing_check
   ing_class_e cls;
 
   assign car_on = p4_car_r.prb != '0;
-  assign enabled = car_on && ({1'b0, p4_hdr_r.layer} < p4_car_r.layers);
+  assign enabled = car_on && (int'(p4_hdr_r.layer) < int'(p4_car_r.layers));
   assign car_ok = (p4_prb_end_r <= 17'(p4_car_r.prb)) && (p4_hdr_r.width == p4_car_r.width);
   assign length_ok = p4_length_r == p4_expected_r;
 

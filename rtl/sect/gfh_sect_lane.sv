@@ -208,8 +208,8 @@ module gfh_sect_lane
   logic                      next_fresh;
   logic                      start_fresh;
 
-  assign edge_first  = rec_r.start_prb[PRB_W-1:MAP_ENTRY_IDX_W];
-  assign edge_last   = rec_r.end_prb[PRB_W-1:MAP_ENTRY_IDX_W];
+  assign edge_first  = MAP_WORD_IDX_W'(rec_r.start_prb >> MAP_ENTRY_IDX_W);
+  assign edge_last   = MAP_WORD_IDX_W'(rec_r.end_prb >> MAP_ENTRY_IDX_W);
   assign pipe_empty  = !p1_valid_r && !p2_valid_r;
   assign next_fresh  = !row_valid_r[seq_row_r+ROW_W'(1)];
   assign start_fresh = !row_valid_r[row0_r];

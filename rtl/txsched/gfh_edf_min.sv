@@ -1,8 +1,8 @@
-// Pipelined minimum over the valid keys of eight queue heads, one tree level per stage.
+// Pipelined minimum over the valid keys of the queue heads, one tree level per stage.
 module gfh_edf_min #(
     parameter  int unsigned KEY_W  = 34,
     parameter  int unsigned DATA_W = 3,
-    localparam int unsigned N      = 8,
+    parameter  int unsigned N      = 8,
     localparam int unsigned IDX_W  = $clog2(N)
 ) (
     input logic i_clk,
