@@ -54,3 +54,22 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# LAYOUT
+# Every unit is laid out with the same settings. Units past 40,000 cells are laid out with the
+# reduced sizes of the package, and only in layout runs.
+GFH_REDUCED_UNITS ?= gfh_csr gfh_sect_table gfh_sect_table_dl gfh_dl_jb gfh_weight_store \
+	gfh_weight_store_ul gfh_dl_beamformer gfh_ul_combiner gfh_ul_capture
+ifeq ($(GFH_LAYOUT),1)
+ifneq ($(filter $(GFH_UNIT),$(GFH_REDUCED_UNITS)),)
+export VERILOG_DEFINES += -DGFH_LAYOUT_REDUCED
+endif
+endif
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY_LB_ADDON = 0.20
+export TNS_END_PERCENT = 100
+
+# Repair overshoots by 10 ps because nothing repairs timing after detailed routing, whose parasitics
+# differ a little from the global-route estimate.
+export SETUP_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 10

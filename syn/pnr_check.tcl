@@ -1,0 +1,210 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set unit $::env(DESIGN_NICKNAME)
+set log_dir $::env(LOG_DIR)
+set results_dir $::env(RESULTS_DIR)
+set reports_dir $::env(REPORTS_DIR)
+
+proc fail { message } {
+  puts "pnr_check: $message"
+  exit 1
+}
+
+proc read_text { path } {
+  if { ![file exists $path] } {
+    fail "missing $path"
+  }
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+# Flat JSON of the flow metrics, one key and number a line.
+proc metric { path key } {
+  set text [read_text $path]
+  if { ![regexp "\"$key\": (\[-0-9.eE+\]+)" $text -> value] } {
+    fail "no $key in $path"
+  }
+  return $value
+}
+
+# RUN TIME AND MEMORY
+set seconds 0.0
+set peak_kb 0
+foreach stage {1_2_yosys 2_1_floorplan 2_4_floorplan_pdn 3_3_place_gp 3_5_place_dp 4_1_cts \
+  5_1_grt 5_2_route 5_3_fillcell 6_report} {
+  if { [llength [glob -nocomplain $log_dir/$stage.log]] == 0 } {
+    fail "missing log $stage.log"
+  }
+}
+foreach path [lsort [glob $log_dir/\[1-6\]_*.log]] {
+  set text [read_text $path]
+  set found 0
+  foreach {line hours minutes secs kb} [regexp -all -inline \
+    {Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.[^\n]*Peak memory: (\d+)KB} $text] {
+    if { $hours eq "" } {
+      set hours 0
+    }
+    set seconds [expr { $seconds + 3600 * $hours + 60 * [scan $minutes %d] + $secs }]
+    set peak_kb [expr { max($peak_kb, $kb) }]
+    set found 1
+  }
+  if { !$found && ![string match *canonicalize* $path] } {
+    fail "no elapsed time in $path"
+  }
+}
+
+# ROUTER VIOLATIONS
+set drc [metric $log_dir/5_2_route.json detailedroute__route__drc_errors]
+set route_log [read_text $log_dir/5_2_route.log]
+set counts [regexp -all -inline {Number of violations = (\d+)} $route_log]
+if { [llength $counts] == 0 } {
+  fail "no violation count in 5_2_route.log"
+}
+if { [lindex $counts end] != $drc } {
+  fail "router log and metrics disagree on violations"
+}
+
+# SIZE
+set final_json $log_dir/6_report.json
+set cells [metric $final_json finish__design__instance__count__stdcell]
+set macros [metric $final_json finish__design__instance__count__macros]
+set area [metric $final_json finish__design__instance__area]
+set utilization [metric $final_json finish__design__instance__utilization]
+
+# PORT DELAYS
+# Every port but a clock must keep a minimum and a maximum delay in the constraints of each stage.
+load_design 6_final.odb 6_final.sdc
+set block [ord::get_db_block]
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set ports {}
+foreach bterm [$block getBTerms] {
+  if { [[$bterm getNet] getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [$bterm getName] ni $clock_ports } {
+    lappend ports [$bterm getName]
+  }
+}
+if { [llength $ports] == 0 } {
+  fail "no ports found"
+}
+set stage_sdcs [lsort [glob -nocomplain $results_dir/\[1-6\]_*.sdc]]
+set stage_sdcs [lsearch -all -inline -not $stage_sdcs *1_2_yosys.sdc]
+if { [llength $stage_sdcs] < 6 } {
+  fail "fewer than six stage constraint files in $results_dir"
+}
+set undelayed 0
+foreach path $stage_sdcs {
+  array unset bound
+  foreach {line kind limit port} [regexp -all -line -inline \
+    {^set_(input|output)_delay \S+ -clock \[get_clocks \{[^\}]+\}\]( -min| -max)? -add_delay\
+      \[get_ports \{([^\}]+)\}\]$} [read_text $path]] {
+    set limit [string trim $limit]
+    if { $limit eq "" } {
+      set bound($port,-min) 1
+      set bound($port,-max) 1
+    } else {
+      set bound($port,$limit) 1
+    }
+  }
+  foreach port $ports {
+    if { ![info exists bound($port,-min)] || ![info exists bound($port,-max)] } {
+      puts "pnr_check: [file tail $path] lacks a minimum or maximum delay on $port"
+      incr undelayed
+    }
+  }
+}
+
+# UNROUTED NETS
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+
+# TIMING
+read_spef $results_dir/6_final.spef
+set_propagated_clock [all_clocks]
+
+proc worst { args } {
+  set paths [find_timing_paths {*}$args]
+  if { [llength $paths] == 0 } {
+    return ""
+  }
+  return [get_property [lindex $paths 0] slack]
+}
+
+proc failing { args } {
+  set total 0.0
+  set count 0
+  foreach path [find_timing_paths {*}$args -slack_max 0 -group_path_count 1000000 \
+    -endpoint_path_count 1] {
+    set total [expr { $total + [get_property $path slack] }]
+    incr count
+  }
+  return [list $count $total]
+}
+
+set details [open $reports_dir/pnr_timing.txt w]
+set setup_wc ""
+set hold_bc ""
+set tns_wc 0.0
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  set setup [worst -path_delay max -corner WC -to $clock]
+  lassign [failing -path_delay max -corner WC -to $clock] setup_count setup_total
+  set hold [worst -path_delay min -corner BC -to $clock]
+  lassign [failing -path_delay min -corner BC -to $clock] hold_count hold_total
+  if { $setup eq "" || $hold eq "" } {
+    fail "no timed path to $name"
+  }
+  puts $details [format "%s setup WC worst %.1f tns %.1f failing %d hold BC worst %.1f failing %d" \
+    $name $setup $setup_total $setup_count $hold $hold_count]
+  set tns_wc [expr { $tns_wc + $setup_total }]
+  if { $setup_wc eq "" || $setup < $setup_wc } {
+    set setup_wc $setup
+  }
+  if { $hold_bc eq "" || $hold < $hold_bc } {
+    set hold_bc $hold
+  }
+}
+
+# Resets were timed with an ideal driver before placement, so their buffer trees are shown apart.
+foreach port [get_ports -quiet *rst_n] {
+  set name [get_full_name $port]
+  set setup [worst -path_delay max -corner WC -from $port]
+  set hold [worst -path_delay min -corner BC -from $port]
+  puts $details [format "%s setup WC worst %s hold BC worst %s" $name \
+    [expr { $setup eq "" ? "none" : [format %.1f $setup] }] \
+    [expr { $hold eq "" ? "none" : [format %.1f $hold] }]]
+}
+puts $details "max slew violations [sta::max_slew_violation_count]"
+puts $details "max capacitance violations [sta::max_capacitance_violation_count]"
+close $details
+
+# SUMMARY LINE
+set pass [expr { $drc == 0 && $unrouted == 0 && $undelayed == 0 && $setup_wc >= 0 && $hold_bc >= 0 }]
+set line [format "%-20s %s cells %d macros %d area_um2 %.0f util_pct %.1f wns_wc_ps %.1f\
+  tns_wc_ps %.1f hold_bc_ps %.1f drc %d unrouted %d undelayed_ports %d run_min %.0f peak_gb %.1f" \
+  $unit [expr { $pass ? "PASS" : "FAIL" }] $cells $macros $area [expr { 100 * $utilization }] \
+  $setup_wc $tns_wc $hold_bc $drc $unrouted $undelayed [expr { $seconds / 60 }] \
+  [expr { $peak_kb / 1048576.0 }]]
+set summary [open $reports_dir/pnr_check.txt w]
+puts $summary $line
+close $summary
+puts $line
+exit
