@@ -39,6 +39,7 @@ module gfh_dl_jb
   localparam int unsigned DIST_W = SYMIDX_W + 1;
   localparam int unsigned CNT_PER_STREAM = 8;  // DL stream counter stride
   localparam int unsigned LAST_WORD = JB_WORDS_PER_PRB - 1;
+  localparam int unsigned PRB_IDX_W = $clog2(NPRB_MAX);  // bit of a valid bitmap
 
   // RING STATE
   // ring_sym_r holds the symbol that each ring slot serves, head + (slot - head_pos) mod 6, so a
@@ -317,7 +318,9 @@ module gfh_dl_jb
         for (int r = 0; r < JB_RING; r++) begin
           if (slot_clear[r]) vbit_r[s][r] <= '0;
         end
-        if (set_ok[s]) vbit_r[s][done_pos_r[s]][done_prb_r[s]] <= 1'b1;
+        // The bound keeps a PRB past the bitmap from landing on another bit after the cast.
+        if (set_ok[s] && (int'(done_prb_r[s]) < NPRB_MAX))
+          vbit_r[s][done_pos_r[s]][PRB_IDX_W'(done_prb_r[s])] <= 1'b1;
       end
     end
   end
@@ -624,7 +627,8 @@ module gfh_dl_jb
       for (int s = 0; s < NSTREAM; s++) kept_ref_r[s] <= '0;
     end else begin
       kept_ref_r <= kept_now;
-      if (fire && first_word && accept) kept_ref_r[q_word_r.stream][hit_pos][q_word_r.prb] <= 1'b1;
+      if (fire && first_word && accept)
+        kept_ref_r[q_word_r.stream][hit_pos][PRB_IDX_W'(q_word_r.prb)] <= 1'b1;
     end
   end
 
@@ -632,7 +636,7 @@ module gfh_dl_jb
   a_keep_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fire && first_word |-> accept == (
       !q_early_r && !q_late_r && (slot_hit != '0) &&
-      !kept_now[q_word_r.stream][hit_pos][q_word_r.prb]))
+      !kept_now[q_word_r.stream][hit_pos][PRB_IDX_W'(q_word_r.prb)]))
   else $error("gfh_dl_jb: PRB %0d of symbol %0d stream %0d judged wrong", q_word_r.prb,
               q_word_r.sym_idx, q_word_r.stream);
 
@@ -660,14 +664,16 @@ module gfh_dl_jb
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NSTREAM; s++) begin
       expect_set_r[s] <= i_rst_n && done_r[s] && (ring_sym_r[done_pos_r[s]] == done_sym_r[s]) &&
-          kept_now[s][done_pos_r[s]][done_prb_r[s]] && !slot_clear[done_pos_r[s]];
+          kept_now[s][done_pos_r[s]][PRB_IDX_W'(done_prb_r[s])] && !slot_clear[done_pos_r[s]];
       expect_pos_r[s] <= done_pos_r[s];
       expect_prb_r[s] <= done_prb_r[s];
     end
   end
 
   always_comb begin
-    for (int s = 0; s < NSTREAM; s++) expect_seen[s] = vbit_r[s][expect_pos_r[s]][expect_prb_r[s]];
+    for (int s = 0; s < NSTREAM; s++) begin
+      expect_seen[s] = vbit_r[s][expect_pos_r[s]][PRB_IDX_W'(expect_prb_r[s])];
+    end
   end
 
   a_written_valid :
