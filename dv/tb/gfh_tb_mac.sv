@@ -25,6 +25,26 @@ module gfh_tb_mac
   localparam int STALL_50US = 19532;  // MAC cycles
   localparam int INFRAME_STALL_MAX = 256;
 
+  // 25GbE line, 8 bytes per MAC cycle
+  localparam int BEAT_BYTES = 8;
+  localparam int MIN_FRAME_BYTES = 60;  // without FCS
+  localparam int WIRE_OVERHEAD = 24;  // preamble 8, FCS 4, minimum gap 12
+
+  // Bytes that a frame holds the line for
+  function automatic int wire_bytes(int frame_bytes);
+    /*verilator no_inline_task*/
+    return (frame_bytes < MIN_FRAME_BYTES ? MIN_FRAME_BYTES : frame_bytes) + WIRE_OVERHEAD;
+  endfunction
+
+  // Line time owed in bytes after one MAC cycle that carried beat_bytes of a frame. Credit left
+  // by an idle line is capped below one beat, as in a MAC that averages its gap over frames.
+  function automatic int wire_owed_next(int owed, int beat_bytes);
+    int next;
+    /*verilator no_inline_task*/
+    next = owed + beat_bytes - BEAT_BYTES;
+    return next < 1 - BEAT_BYTES ? 1 - BEAT_BYTES : next;
+  endfunction
+
   // RX STATE
   rx_frame rx_queue[$];
   rx_frame rx_current;
@@ -34,6 +54,10 @@ module gfh_tb_mac
   int rx_cut;
   int rx_bad_sent;
   int rx_beats;
+  bit rx_wire_pacing = 1;  // 0 sends frames back to back with no idle cycle
+  int rx_wire_owed;
+  int rx_frame_beats;
+  longint rx_wire_bytes;
   int reset_cycles_left = 16;
   bit reset_first_cycle;  // set for the first cycle after a MAC reset
   int mac_resets;
@@ -90,6 +114,7 @@ module gfh_tb_mac
           rx_current = null;
         end
         rx_gap_count = 0;
+        rx_wire_owed = 0;
         if (reset_cycles_left == 0) begin
           mac_resets++;
           tx_reset_seq();
@@ -100,12 +125,13 @@ module gfh_tb_mac
       if (rx_current == null && rx_queue.size() > 0) begin
         if (rx_queue[0].after_core_release && !(core_release_armed && tb_top.rst_n === 1'b1)) begin
           // held for the core reset to end
-        end else if (rx_gap_count < rx_queue[0].gap) begin
+        end else if (rx_gap_count < rx_queue[0].gap || (rx_wire_pacing && rx_wire_owed > 0)) begin
           rx_gap_count++;
         end else begin
           rx_current = rx_queue.pop_front();
           rx_pos = 0;
           rx_gap_count = 0;
+          rx_frame_beats = 0;
           if (rx_current.after_core_release) begin
             core_release_armed   = 0;
             rx_after_release_cyc = cyc_now();
@@ -118,6 +144,7 @@ module gfh_tb_mac
         end
       end
       if (rx_current == null) begin
+        rx_wire_owed = wire_owed_next(rx_wire_owed, 0);
         o_rx_tvalid <= 1'b0;
         o_rx_tlast  <= 1'b0;
         o_rx_tdata  <= MAC_W'($urandom());
@@ -142,8 +169,13 @@ module gfh_tb_mac
         o_rx_tlast  <= last;
         o_rx_tuser  <= last ? rx_current.mac_error : 1'($urandom());
         rx_beats++;
+        rx_frame_beats++;
         rx_pos += 8;
+        rx_wire_owed = wire_owed_next(rx_wire_owed, BEAT_BYTES);
         if (last) begin
+          // The line stays busy for the padding, FCS, preamble and gap beyond the beats sent
+          rx_wire_owed += wire_bytes(rx_current.data.size()) - BEAT_BYTES * rx_frame_beats;
+          rx_wire_bytes += wire_bytes(rx_current.data.size());
           rx_current.last_cyc = cyc_now();
           rx_sent++;
           if (rx_current.mac_error) rx_bad_sent++;
@@ -173,6 +205,10 @@ module gfh_tb_mac
   int tx_stall_left;
   int tx_stall_quiet;  // MAC cycles since the last long stall ended
   int tx_inframe_burst_left;
+  bit tx_wire_pacing = 1;  // 0 takes frames back to back at 8 bytes per cycle
+  int tx_wire_owed;
+  int tx_frame_beats;
+  longint tx_wire_bytes;
   bytes_t tx_bytes;
   int tx_frames;
   int tx_error_frames;
@@ -189,6 +225,14 @@ module gfh_tb_mac
   int tx_sent_flushed;
   longint tx_sym_last_cyc[int];  // per uplink symbol, the core cycle its last frame ended
 
+  // +mac_back_to_back turns the line spacing off for a whole run
+  initial begin
+    if ($test$plusargs("mac_back_to_back")) begin
+      rx_wire_pacing = 0;
+      tx_wire_pacing = 0;
+    end
+  end
+
   // Burst bound at the MAC port
   real bucket_level;  // bytes above the shaper's long-term rate
   real bucket_peak;
@@ -197,6 +241,9 @@ module gfh_tb_mac
   int window_bytes[$];
   int window_sum;
   int window_peak;
+  int wire_window_bytes[$];  // the same beats with each frame's line overhead at its tlast
+  int wire_window_sum;
+  int wire_window_peak;
 
   function automatic void tx_reset_seq();
     /*verilator no_inline_task*/
@@ -206,7 +253,8 @@ module gfh_tb_mac
     end
   endfunction
 
-  function automatic void burst_check(int bytes);
+  // The bound is on tkeep bytes, as the shaper counts them. Line bytes are only reported.
+  function automatic void burst_check(int bytes, int line_bytes);
     longint t;
     real rate_bytes_per_ps;
     real allowed;
@@ -226,40 +274,24 @@ module gfh_tb_mac
               ));
     window_ps.push_back(t);
     window_bytes.push_back(bytes);
+    wire_window_bytes.push_back(line_bytes);
     window_sum += bytes;
+    wire_window_sum += line_bytes;
     while (window_ps.size() > 0 && window_ps[0] <= t - 2_000_000) begin
       window_sum -= window_bytes.pop_front();
+      wire_window_sum -= wire_window_bytes.pop_front();
       void'(window_ps.pop_front());
     end
     if (window_sum > window_peak) window_peak = window_sum;
+    if (wire_window_sum > wire_window_peak) wire_window_peak = wire_window_sum;
     allowed = rate_bytes_per_ps * 2.0e6 + real'(bucket_bytes);
     if (real'(window_sum) > allowed)
       tb_fail($sformatf("MAC TX sent %0d bytes in 2 us, bound %0.0f", window_sum, allowed));
   endfunction
 
-  // TREADY
-  initial begin
-    forever begin
-      @(posedge i_mac_clk);
-      if (tx_stall_left > 0) tx_stall_quiet = 0;
-      else tx_stall_quiet++;
-      if (tx_stall_left > 0) begin
-        tx_stall_left--;
-        o_tx_tready <= 1'b0;
-      end else if (tx_mode >= 1 && tx_in_frame && tx_frame_low < INFRAME_STALL_MAX - 8 &&
-                   (tx_inframe_burst_left > 0 || $urandom_range(
-              99, 0
-          ) < 3)) begin
-        if (tx_inframe_burst_left == 0) tx_inframe_burst_left = int'($urandom_range(8, 1));
-        tx_inframe_burst_left--;
-        tx_frame_low++;
-        o_tx_tready <= 1'b0;
-      end else begin
-        o_tx_tready <= 1'b1;
-      end
-    end
-  end
-
+  // TREADY AND TX SINK
+  // One process takes the beat and then picks tready for the next cycle, so the pacing and the
+  // long stall after a tlast start in the cycle right after it.
   initial begin
     tx_reset_seq();
     forever begin
@@ -267,40 +299,90 @@ module gfh_tb_mac
       if (o_mac_rst_n !== 1'b1) begin
         tx_bytes = {};
         tx_in_frame = 0;
+        tx_wire_owed = 0;
+        tx_frame_beats = 0;
+        tx_ready_next();
         continue;
       end
       if (i_tx_tvalid === 1'b1 && o_tx_tready === 1'b1) begin
-        int keep_bytes;
-        if ($isunknown({i_tx_tdata, i_tx_tkeep, i_tx_tlast, i_tx_tuser}))
-          tb_fail("MAC TX beat with unknown bits");
-        keep_bytes = 0;
-        for (int b = 0; b < 8; b++) begin
-          if (i_tx_tkeep[b]) begin
-            tx_bytes.push_back(i_tx_tdata[8*b+:8]);
-            keep_bytes++;
-          end
-        end
-        if (!i_tx_tlast && i_tx_tkeep != 8'hFF) tb_fail("MAC TX tkeep not all ones before tlast");
-        burst_check(keep_bytes);
-        tx_in_frame = !i_tx_tlast;
-        if (i_tx_tlast) begin
-          tx_frame_low = 0;
-          tx_inframe_burst_left = 0;
-          if (i_tx_tuser) begin
-            tx_error_frames++;
-          end else begin
-            tx_frame_done(tx_bytes);
-          end
-          tx_bytes = {};
-          // The stall starts in the cycle right after tlast, whichever process runs first.
-          if (tx_mode == 2 && $urandom_range(99, 0) < tx_between_stall_pct) begin
-            tx_stall_left = tx_between_stall_cycles;
-            tx_long_stalls++;
-            o_tx_tready <= 1'b0;
-          end
-        end
+        tx_beat();
+        tx_wire_owed = wire_owed_next(tx_wire_owed, BEAT_BYTES);
+      end else begin
+        tx_wire_owed = wire_owed_next(tx_wire_owed, 0);
+      end
+      tx_ready_next();
+    end
+  end
+
+  function automatic void tx_ready_next();
+    /*verilator no_inline_task*/
+    if (tx_stall_left > 0) tx_stall_quiet = 0;
+    else tx_stall_quiet++;
+    if (tx_stall_left > 0) begin
+      tx_stall_left--;
+      o_tx_tready <= 1'b0;
+    end else if (!tx_in_frame && tx_wire_pacing && tx_wire_owed > 0) begin
+      o_tx_tready <= 1'b0;
+    end else if (tx_mode >= 1 && tx_in_frame && tx_frame_low < INFRAME_STALL_MAX - 8 &&
+                 (tx_inframe_burst_left > 0 || $urandom_range(
+            99, 0
+        ) < 3)) begin
+      if (tx_inframe_burst_left == 0) tx_inframe_burst_left = int'($urandom_range(8, 1));
+      tx_inframe_burst_left--;
+      tx_frame_low++;
+      o_tx_tready <= 1'b0;
+    end else begin
+      o_tx_tready <= 1'b1;
+    end
+  endfunction
+
+  function automatic void tx_beat();
+    int keep_bytes;
+    int line_bytes;
+    /*verilator no_inline_task*/
+    if ($isunknown({i_tx_tdata, i_tx_tkeep, i_tx_tlast, i_tx_tuser}))
+      tb_fail("MAC TX beat with unknown bits");
+    keep_bytes = 0;
+    for (int b = 0; b < 8; b++) begin
+      if (i_tx_tkeep[b]) begin
+        tx_bytes.push_back(i_tx_tdata[8*b+:8]);
+        keep_bytes++;
       end
     end
+    if (!i_tx_tlast && i_tx_tkeep != 8'hFF) tb_fail("MAC TX tkeep not all ones before tlast");
+    tx_frame_beats++;
+    line_bytes = keep_bytes;
+    if (i_tx_tlast) begin
+      // A frame cut with tuser still held the line for its bytes
+      line_bytes += wire_bytes(tx_bytes.size()) - tx_bytes.size();
+      tx_wire_owed += wire_bytes(tx_bytes.size()) - BEAT_BYTES * tx_frame_beats;
+      tx_wire_bytes += wire_bytes(tx_bytes.size());
+      tx_frame_beats = 0;
+    end
+    burst_check(keep_bytes, line_bytes);
+    tx_in_frame = !i_tx_tlast;
+    if (i_tx_tlast) begin
+      tx_frame_low = 0;
+      tx_inframe_burst_left = 0;
+      if (i_tx_tuser) begin
+        tx_error_frames++;
+      end else begin
+        tx_frame_done(tx_bytes);
+      end
+      tx_bytes = {};
+      if (tx_mode == 2 && $urandom_range(99, 0) < tx_between_stall_pct) begin
+        tx_stall_left = tx_between_stall_cycles;
+        tx_long_stalls++;
+      end
+    end
+  endfunction
+
+  // Totals for the log
+  final begin
+    $display(
+        "mac: RX %0d frames, %0d line bytes; TX %0d frames, %0d line bytes, largest 2 us window %0d tkeep bytes, %0d line bytes",
+        rx_sent, rx_wire_bytes, tx_frames + tx_error_frames, tx_wire_bytes, window_peak,
+        wire_window_peak);
   end
 
   // Waits until no long stall is on and the last one ended a number of MAC cycles ago
