@@ -68,4 +68,40 @@ the setup and hold slack of the paths from every reset port apart, in ``pnr_timi
 Results
 -------
 
-Results are added as runs finish.
+Slacks are in picoseconds, setup at WC and hold at BC, after extraction of the routed design with
+propagated clocks. Cells are the standard cells of the final design without fillers, and the area
+and utilization are theirs, macros included. The run time is the sum of the flow steps, on two cores
+of a machine shared with other builds, so it is longer than on an idle machine. The memory is the
+largest peak of any step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Area (µm²)
+     - Utilization
+     - WNS WC
+     - TNS WC
+     - Worst hold BC
+     - Router violations
+     - Unrouted nets
+     - Run time
+     - Peak memory
+   * - ``gfh_time_base``
+     - full
+     - 6,568
+     - 806
+     - 39.6 %
+     - 762.9
+     - 0
+     - 25.5
+     - 0
+     - 0
+     - 53 min
+     - 3.3 GB
+
+``gfh_time_base`` meets every target. The worst hold path starts at ``i_rst_n``, and the reset tree
+meets setup with 945.1 ps to spare. Detailed routing takes 40 of the 53 minutes and sets the memory
+peak. The run was made on commit 7ee049e.

@@ -20,13 +20,14 @@ proc read_text { path } {
   return $text
 }
 
-# Flat JSON of the flow metrics, one key and number a line.
+# The final metrics repeat some keys, first with the filler cells and then without, so the last one
+# is taken.
 proc metric { path key } {
-  set text [read_text $path]
-  if { ![regexp "\"$key\": (\[-0-9.eE+\]+)" $text -> value] } {
+  set matches [regexp -all -inline "\"$key\": (\[-0-9.eE+\]+)" [read_text $path]]
+  if { [llength $matches] == 0 } {
     fail "no $key in $path"
   }
-  return $value
+  return [lindex $matches end]
 }
 
 # RUN TIME AND MEMORY
