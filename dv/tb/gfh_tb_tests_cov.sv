@@ -294,18 +294,24 @@ module gfh_tb_tests_cov;
     end
   endtask
 
-  // MAC-DOMAIN RESET IN MID-FRAME ON MAC TX
-  task automatic cov_mac_reset_tx();
-    int first;
-    longint loss;
+  // Uplink traffic of two symbols from a slot, returning with a long frame open on MAC TX
+  task automatic uplink_mid_frame(int slot, output int first);
     /*verilator no_inline_task*/
     watchdog_cycles = 900_000;
-    first = 800 * 14 + 2;
+    first = slot * 14 + 2;
     tb_top.u_tests_reset.setup(first);
     tb_top.u_tests_reset.wait_open(first + 1);
     tb_top.u_tests_reset.send_sections(first, 2);
     while (!(tb_top.mac_tx_tvalid === 1'b1 && tb_top.u_mac.tx_bytes.size() > 2000))
       @(posedge tb_top.mac_clk);
+  endtask
+
+  // MAC-DOMAIN RESET IN MID-FRAME ON MAC TX
+  task automatic cov_mac_reset_tx();
+    int first;
+    longint loss;
+    /*verilator no_inline_task*/
+    uplink_mid_frame(800, first);
     tb_top.u_mac.reset_domain(12);
     tb_top.u_tests_reset.finish_common(first + 1, 1);
     tb_top.u_env.counter(C_TX_RESET_LOSS, loss);
@@ -317,13 +323,7 @@ module gfh_tb_tests_cov;
     int first;
     int errors_before;
     /*verilator no_inline_task*/
-    watchdog_cycles = 900_000;
-    first = 900 * 14 + 2;
-    tb_top.u_tests_reset.setup(first);
-    tb_top.u_tests_reset.wait_open(first + 1);
-    tb_top.u_tests_reset.send_sections(first, 2);
-    while (!(tb_top.mac_tx_tvalid === 1'b1 && tb_top.u_mac.tx_bytes.size() > 2000))
-      @(posedge tb_top.mac_clk);
+    uplink_mid_frame(900, first);
     errors_before = tb_top.u_mac.tx_error_frames;
     tb_top.u_mac.tx_stall_left = 60;
     repeat (4) @(posedge tb_top.mac_clk);

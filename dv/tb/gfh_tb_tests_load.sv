@@ -180,27 +180,6 @@ module gfh_tb_tests_load;
       tb_fail($sformatf("%0d MAC TX frames ended with tuser", tb_top.u_mac.tx_error_frames));
   endtask
 
-  int zero_counters[$] = '{
-      C_CPLANE_DROP,
-      C_UL_CPLANE_DROP,
-      C_DL_REJ_SLOT,
-      C_DL_REJ_LATE,
-      C_DL_REJ_OVERLAP,
-      C_DL_REJ_FULL,
-      C_DL_REJ_RANGE,
-      C_UL_REJ_SLOT,
-      C_UL_REJ_LATE,
-      C_UL_REJ_OVERLAP,
-      C_UL_REJ_FULL,
-      C_UL_REJ_RANGE
-  };
-
-  task automatic check_sections();
-    /*verilator no_inline_task*/
-    foreach (zero_counters[i]) tb_top.u_env.expect_counter(zero_counters[i], 0, "section check");
-  endtask
-
-
   // FULL LOAD IN BOTH DIRECTIONS
   task automatic full_load();
     int first;
@@ -277,7 +256,7 @@ module gfh_tb_tests_load;
     tb_top.u_env.check_dl_clean(0);
     tb_top.u_env.check_dl_clean(1);
     tb_top.u_env.check_time_steps();
-    check_sections();
+    tb_top.u_tests_small.check_section_counters();
     check_uplink();
     if (tb_top.u_phy.dl_nonzero_packets < slots * 14 * NCARRIER)
       tb_fail($sformatf(

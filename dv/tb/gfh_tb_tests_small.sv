@@ -116,6 +116,7 @@ module gfh_tb_tests_small;
     return FRAME_OVERHEAD + (vlan_en ? 4 : 0) + prbs * gfh_dpi_prb_bytes(WIDTH);
   endfunction
 
+  // Section rejects and C-plane drops, which stay zero here and in the full-load run
   task automatic check_section_counters();
     int zero[$] = '{
         C_CPLANE_DROP,
