@@ -443,8 +443,10 @@ store, a few cycles after ``tlast`` on MAC RX, and every window test uses it.
 Sections
 ~~~~~~~~
 
-Each direction keeps the sections of two slots: the slot its consumer is in (play-out for DL, capture
-for UL) and the next one. A C-plane message is a section for the symbols start … start + count − 1 of
+Each direction keeps the sections of two slots: the slot its consumer is in and the next one. The
+downlink consumer is play-out, and its slot is the slot of the play-out head. The uplink consumer is
+capture, and its slot is the slot of the air symbol that ended last, by the time base. That slot
+follows a time step in either direction at once, even while capture waits after a backward step. A C-plane message is a section for the symbols start … start + count − 1 of
 one stream. It is accepted whole or rejected whole, in this order:
 
 .. list-table::
@@ -682,7 +684,8 @@ On a time step every unit finishes the symbol it is playing or capturing.
   onto one of the last 6 symbols played, so after a small backward step it waits instead of playing a
   symbol twice. Every symbol passed over counts its allocated PRBs as ``MISSING``, per stream, where
   its slot is still in the section table. Ring slots that no longer map to the new head are emptied.
-- Section slots whose tags no longer match the consumer's slot or the next read as empty.
+- Section slots whose tags no longer match the consumer's slot or the next read as empty. A section
+  between the receive checks and the section table is tested against the consumer's slot after the step.
 - Capture never captures a symbol index that is not ahead of the last one it captured. All queued
   uplink packets are dropped and counted in ``STEP_DISCARD``.
 - A pending beam commit whose target was passed applies at the next boundary with the late flag.
