@@ -29,26 +29,50 @@ def expected_tests(root):
     return names
 
 
-def parse_data(path, errors):
-    points = []
+def check_runs(logs, names, errors):
+    summary = os.path.join(logs, "summary.txt")
+    if not os.path.isfile(summary):
+        fail(errors, f"{summary} missing, so the test verdicts are unknown")
+        return
+    verdicts = {}
+    with open(summary) as listing:
+        for raw in listing:
+            parts = raw.split()
+            if len(parts) >= 2:
+                verdicts[parts[1]] = parts[0]
+    for name in names:
+        if verdicts.get(name) != "PASS":
+            fail(errors, f"test {name} {'did not run' if name not in verdicts else 'failed'}")
+
+
+POINT_LINE = re.compile(r"C '(.*)' (\d+)")
+
+
+def data_lines(path, errors):
     with open(path, encoding="utf-8", errors="replace") as data:
         header = data.readline().rstrip("\n")
         if header != "# SystemC::Coverage-3":
             fail(errors, f"{path}: unexpected first line {header!r}")
         for number, raw in enumerate(data, start=2):
-            match = re.fullmatch(r"C '(.*)' (\d+)", raw.rstrip("\n"))
+            match = POINT_LINE.fullmatch(raw.rstrip("\n"))
             if not match:
                 fail(errors, f"{path}:{number}: line not parsed")
                 continue
-            fields = {}
-            for item in match.group(1).split("\x01")[1:]:
-                key, _, value = item.partition("\x02")
-                fields[key] = value
-            if not {"f", "l", "n", "page", "o", "h"} <= fields.keys():
-                fail(errors, f"{path}:{number}: point without file, line, page or comment")
-                continue
-            fields["count"] = int(match.group(2))
-            points.append(fields)
+            yield number, match
+
+
+def parse_data(path, errors):
+    points = []
+    for number, match in data_lines(path, errors):
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+        if not {"f", "l", "n", "page", "o", "h"} <= fields.keys():
+            fail(errors, f"{path}:{number}: point without file, line, page or comment")
+            continue
+        fields["count"] = int(match.group(2))
+        points.append(fields)
     return points
 
 
@@ -92,14 +116,18 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="folder of per-test coverage files")
     parser.add_argument("--out", required=True, help="folder for the merged data and annotation")
+    parser.add_argument("--logs", help="folder of the test logs, by default logs next to --data")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
     parser.add_argument("--root", default=".")
     args = parser.parse_args()
     errors = []
 
     # INPUTS
+    names = expected_tests(args.root)
+    check_runs(args.logs or os.path.join(os.path.dirname(os.path.abspath(args.data)), "logs"), names,
+               errors)
     files = []
-    for name in expected_tests(args.root):
+    for name in names:
         path = os.path.join(args.data, name + ".dat")
         if os.path.isfile(path):
             files.append(path)
@@ -108,6 +136,10 @@ def main():
     if not files:
         print("FAIL coverage: no coverage data")
         return 1
+    # verilator_coverage skips lines that it cannot read, so every input is read here first
+    for path in files:
+        for _ in data_lines(path, errors):
+            pass
     os.makedirs(args.out, exist_ok=True)
     merged = os.path.join(args.out, "merged.dat")
     subprocess.run(["verilator_coverage", "--write", merged] + files, check=True,
@@ -148,6 +180,9 @@ def main():
         for waiver in waivers:
             if waiver["file"] == file_name and waiver["kind"] in ("*", kind) and waiver["text"] in text:
                 waiver["points"] += 1
+                if design[key]["count"] != 0:
+                    fail(errors, f"excluded point {file_name}:{line} {kind} was hit, so its exclusion "
+                         "is wrong")
                 del design[key]
                 break
     for waiver in waivers:
@@ -199,6 +234,8 @@ def main():
     print(f"excluded: {sum(w['points'] for w in code_waivers)} points by {len(code_waivers)} exclusions")
     for waiver in code_waivers:
         print(f"  {waiver['points']:3} {waiver['file']}: {waiver['text']}")
+    if totals[1] == 0 or totals[3] == 0:
+        fail(errors, "no line or branch points of rtl/ in the coverage data")
     if line_pct < LINE_TARGET:
         fail(errors, f"line coverage {line_pct:.1f}% below {LINE_TARGET:.0f}%")
     if branch_pct < BRANCH_TARGET:

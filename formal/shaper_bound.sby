@@ -5,8 +5,8 @@ settings
 [options]
 bound: mode prove
 bound: depth 8
-settings: mode bmc
-settings: depth 24
+settings: mode prove
+settings: depth 8
 timeout 900
 
 [engines]

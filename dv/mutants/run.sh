@@ -90,6 +90,8 @@ EOF
 }
 
 # mutant ID FILE LINE OLD NEW TEST LIMIT: one line of results
+# A row builds with two jobs. A fault that adds, drops or reorders a variable of the design changes
+# the header that every generated file includes, so ccache misses and the testbench builds in full.
 mutant() {
   local dir=$out/$1 status
   prepare "$dir"
@@ -97,7 +99,7 @@ mutant() {
     echo "$1 cannot-run $(cat "$dir/apply.log")"
     return
   fi
-  if ! build "$dir" "$(target "$6")" 1; then
+  if ! build "$dir" "$(target "$6")" 2; then
     echo "$1 cannot-run does not build, see $dir/build_$(target "$6").log"
     return
   fi
@@ -116,15 +118,27 @@ flags_text=$(printf '%q ' "${flags[@]}")
 
 # ROWS
 mapfile -t rows < <(grep -v '^#' "$table" | tail -n +2 | grep -v '^\s*$')
-tests=$(printf '%s\n' "${rows[@]}" | cut -f7 | sort -u)
+# Only the tests of the chosen rows run on the unchanged RTL
+tests=$(printf '%s\n' "${rows[@]}" | awk -F'\t' -v only="$only" 'only == "  " || index(only, " " $1 " ")' |
+  cut -f7 | sort -u)
+if [ "$(printf '%s\n' "${rows[@]}" | awk -F'\t' '$8 == "waived"' | wc -l)" -gt 2 ]; then
+  echo "FAIL more than 2 rows of the table are waived"
+  exit 1
+fi
 
 # BASELINE
 # Each test runs first on the unchanged RTL, which also fills the compiler cache. A row whose
 # test fails there cannot be judged.
 base=$out/base
 prepare "$base"
+# The testbenches build side by side, because a unit build keeps few cores busy.
+declare -A builds
 for name in $(for test in $tests; do target "$test"; done | sort -u); do
-  if ! build "$base" "$name" "$jobs"; then
+  build "$base" "$name" "$jobs" &
+  builds[$name]=$!
+done
+for name in "${!builds[@]}"; do
+  if ! wait "${builds[$name]}"; then
     echo "FAIL baseline build of $name, see $base/build_$name.log"
     exit 1
   fi
@@ -156,14 +170,19 @@ for row in "${rows[@]}"; do
 done | xargs -0 -r -n 7 -P "$jobs" bash -c 'eval "flags=($flags_text)"; mutant "$@"' _ >>"$out/results.txt"
 
 # VERDICT
-# A survivor passes only as a waiver with its reason or with an equivalence proof that holds.
+# A survivor passes only as a waiver with its reason or with an equivalence proof that holds. A
+# time-out is never judged, because the test did not finish.
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line class old new test outcome reason <<<"$row"
   result=$(grep "^$id " "$out/results.txt" | cut -d' ' -f2-)
-  [ -n "$result" ] || continue
+  if [ -z "$result" ]; then
+    [ "$only" != "  " ] && [[ $only != *" $id "* ]] && continue
+    result="no result"
+  fi
   verdict=FAIL
   case "$result:$outcome" in
     killed*) verdict=killed ;;
+    *time-out*) ;;
     survived*:waived) [ -n "$reason" ] && verdict=waived ;;
     survived*:equivalent)
       # The proof reads the unchanged RTL as gold_rtl and the mutated copy as rtl.
@@ -172,6 +191,9 @@ for row in "${rows[@]}"; do
   esac
   printf '%-4s %-8s %-10s %-22s %s\n' "$id" "$class" "$verdict" "$test" "$result"
 done | tee "$out/summary.txt"
+for id in $only; do
+  grep -q "^$id " "$out/summary.txt" || { echo "FAIL no row $id in the table"; exit 1; }
+done
 read -r killed equivalent waived failed < <(awk '
   $3 == "killed" { k++ } $3 == "equivalent" { e++ } $3 == "waived" { w++ } $3 == "FAIL" { f++ }
   END { print k + 0, e + 0, w + 0, f + 0 }' "$out/summary.txt")
