@@ -1,0 +1,90 @@
+# Netlists are taken as make synth left them, and the glue is synthesized only when it is missing.
+override SYNTH_SOURCES :=
+include syn/synth.mk
+.DEFAULT_GOAL := gate
+
+GATE_DIR := $(abspath $(BUILD))/gate
+GATE_TEST ?= dl_basic
+GATE_SEED ?= $(shell awk '$$1 == "$(GATE_TEST)" { print $$2 }' dv/tb/tests.list)
+JOBS ?= 2
+
+# CELLS AND MACROS
+# Verilator takes no UDP tables, so its flops come from a model of our own. Icarus takes the
+# sequential cells of the PDK as they are.
+CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+COMB_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(CELL_DIR)/*RVT*.v))
+SEQ_CELLS = $(wildcard $(CELL_DIR)/*SEQ_RVT*.v) $(CELL_DIR)/empty.v
+MACRO_MODELS := dv/gate/asap7_fakeram.v
+
+# NETLISTS
+# The glue of gfh_top keeps the units as black boxes with parameter lists, which the unit netlists
+# do not take. The second parameterizations are renamed as in sta-top.
+NET_UNITS := $(filter-out $(TOP_VARIANTS),$(SYNTH_UNITS))
+GATE_NETLISTS := $(GATE_DIR)/net/gfh_top.v $(foreach unit,$(TOP_VARIANTS),$(GATE_DIR)/net/$(unit).v) \
+	$(foreach unit,$(NET_UNITS),$(call netlist,$(unit)))
+
+GLUE_NETLIST := $(call netlist,gfh_top_glue)
+
+$(GATE_DIR)/net/gfh_top.v: $(GLUE_NETLIST)
+	mkdir -p $(dir $@)
+	perl -0p -e 's/gfh_sect_table $(BOX_PARAMS)(\s*u_dl_sect_table \()/gfh_sect_table_dl$$1/;' \
+		-e 's/gfh_weight_store $(BOX_PARAMS)(\s*u_ul_weights \()/gfh_weight_store_ul$$1/;' \
+		-e 's/(gfh_\w+) $(BOX_PARAMS)(\s*u_\w+ \()/$$1$$2/g' \
+		$(GLUE_NETLIST) > $@
+
+$(foreach unit,$(TOP_VARIANTS),$(eval $(GATE_DIR)/net/$(unit).v: $(call netlist,$(unit))))
+$(foreach unit,$(TOP_VARIANTS),$(GATE_DIR)/net/$(unit).v):
+	mkdir -p $(dir $@)
+	sed "s/^module \w*(/module $(basename $(notdir $@))(/" $< > $@
+
+$(foreach unit,$(SYNTH_UNITS),$(call netlist,$(unit))):
+	@echo "$@ is missing: run make synth first" >&2
+	@exit 1
+
+# TOP-LEVEL TEST ON THE NETLIST
+# Verilator cannot build the whole netlist here, so the units of GATE_UNITS run as netlists under
+# the RTL top and the others stay RTL. The two parameterized units must stay RTL, because a netlist
+# takes no parameters. The coverage module of the testbench looks into the RTL hierarchy and is left
+# out.
+GATE_UNITS ?= gfh_time_base gfh_csr gfh_ingress gfh_bfp_decomp gfh_playout
+empty :=
+space := $(empty) $(empty)
+RTL_LISTS := $(addprefix rtl/,$(filter-out -F,$(shell cat rtl/gfh.f)))
+RTL_FILES := $(foreach list,$(RTL_LISTS),$(addprefix $(dir $(list)),$(shell cat $(list))))
+UNIT_RTL := $(shell grep -l -E '^module ($(subst $(space),|,$(strip $(GATE_UNITS))))\b' $(RTL_FILES))
+GATE_TB := dv/model/gfh_model_pkg.sv $(filter-out $(UNIT_RTL),$(RTL_FILES)) $(wildcard dv/tb/*_pkg.sv) \
+	$(filter-out $(wildcard dv/tb/*_pkg.sv) dv/tb/gfh_tb_cover.sv,$(wildcard dv/tb/*.sv))
+GATE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	--timescale 1ps/1ps --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+	--output-split-cfuncs 1000 -CFLAGS -std=c11 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -Idv/model
+
+$(GATE_DIR)/top/Vtb_gate: $(foreach unit,$(GATE_UNITS),$(call netlist,$(unit))) $(GATE_TB) \
+		$(MACRO_MODELS) dv/gate/asap7_dff.v
+	mkdir -p $(dir $@)
+	/usr/bin/time -v -o $(GATE_DIR)/top/build_time.txt \
+		verilator $(GATE_FLAGS) -Mdir $(GATE_DIR)/top -o Vtb_gate $(GATE_TB) $(wildcard dv/model/*.c) \
+		$(foreach unit,$(GATE_UNITS),$(call netlist,$(unit))) $(COMB_CELLS) dv/gate/asap7_dff.v \
+		$(MACRO_MODELS) --top-module tb_top > $(GATE_DIR)/top/build.log 2>&1
+
+.PHONY: gate gate-test gate-xcheck
+gate: gate-test gate-xcheck
+
+gate-test: $(GATE_DIR)/top/Vtb_gate
+	/usr/bin/time -v -o $(GATE_DIR)/top/$(GATE_TEST)_time.txt \
+		$< +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
+		> $(GATE_DIR)/top/$(GATE_TEST).log 2>&1; \
+	tail -5 $(GATE_DIR)/top/$(GATE_TEST).log; \
+	grep -q '^PASS $(GATE_TEST)$$' $(GATE_DIR)/top/$(GATE_TEST).log
+
+# X CHECK IN ICARUS
+# Every flop and macro word starts at X. A failing output is listed by name.
+$(GATE_DIR)/xcheck/xcheck.vvp: $(GATE_NETLISTS) $(MACRO_MODELS) dv/gate/tb_gate_xcheck.v
+	mkdir -p $(dir $@)
+	/usr/bin/time -v -o $(GATE_DIR)/xcheck/build_time.txt \
+		iverilog -g2012 -o $@ -s tb_gate_xcheck dv/gate/tb_gate_xcheck.v $(GATE_NETLISTS) \
+		$(COMB_CELLS) $(SEQ_CELLS) $(MACRO_MODELS) > $(GATE_DIR)/xcheck/build.log 2>&1
+
+gate-xcheck: $(GATE_DIR)/xcheck/xcheck.vvp
+	/usr/bin/time -v -o $(GATE_DIR)/xcheck/run_time.txt vvp -n $< > $(GATE_DIR)/xcheck/run.log 2>&1; \
+	cat $(GATE_DIR)/xcheck/run.log; \
+	grep -q '^PASS xcheck$$' $(GATE_DIR)/xcheck/run.log
