@@ -145,7 +145,8 @@ shared machine with a load of about 18 on 8 cores.
 Not run
 -------
 
-- The whole netlist in Verilator, for the reasons above. No test ran with the section tables, jitter
+- The whole netlist in Verilator, for the reasons above. Icarus runs it at about one core cycle per
+  second (282 core cycles in 4 min 51 s from X), so a top-level test there would take more than a day. No test ran with the section tables, jitter
   buffer, weight stores, beamformer, combiner, uplink capture, transmit scheduler or egress as
   netlists.
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
