@@ -36,6 +36,12 @@ uint32_t gfh_air_time(uint32_t sym_idx) {
   return (sym_idx / GFH_SYM_PER_SLOT) * GFH_SLOT_CYC + gfh_sym_offset(sym_idx % GFH_SYM_PER_SLOT);
 }
 
+uint32_t gfh_sym_at(uint32_t t) {
+  uint32_t offset = t % GFH_SLOT_CYC;
+  uint32_t sym = offset < GFH_SYM0_CYC ? 0u : 1u + (offset - GFH_SYM0_CYC) / GFH_SYM_CYC;
+  return (t / GFH_SLOT_CYC) * GFH_SYM_PER_SLOT + sym;
+}
+
 uint32_t gfh_tod_pos(uint64_t sec, uint32_t ns) {
   uint32_t frame = (uint32_t)((sec * 100u) % 256u);
   return gfh_time_add(frame * 6144000u, gfh_ns_to_cycles(ns) % GFH_PERIOD);

@@ -50,6 +50,7 @@ extern "C" {
 #define GFH_RX_NOT_FOR_US 2
 #define GFH_RX_MALFORMED 3
 #define GFH_RX_MALFORMED_STREAM 4
+#define GFH_RX_HELD 5 /* C-plane past the receive checks, section not yet checked */
 
 /* SECTION OUTCOMES */
 #define GFH_SECT_ACCEPT 0
@@ -160,6 +161,8 @@ uint32_t gfh_slot_add(uint32_t a, uint32_t b);
 uint32_t gfh_slot_sub(uint32_t a, uint32_t b);
 uint32_t gfh_sym_offset(unsigned sym);
 uint32_t gfh_air_time(uint32_t sym_idx);
+/* Symbol whose air time interval [air(n), air(n + 1)) holds t */
+uint32_t gfh_sym_at(uint32_t t);
 /* Position at a PPS edge whose time of day is (sec, ns): frame (sec * 100) mod 256, plus ns */
 uint32_t gfh_tod_pos(uint64_t sec, uint32_t ns);
 
@@ -280,6 +283,11 @@ void gfh_model_reset(gfh_model_t *m);
 /* Set when the time base locks, cleared when it unlocks. */
 void gfh_model_set_locked(gfh_model_t *m, int locked);
 /*
+ * While set, a C-plane frame that passes the receive checks stops there, so its section can be
+ * checked later by gfh_model_section_add, as when a carrier change falls between the two checks.
+ */
+void gfh_model_hold_sections(gfh_model_t *m, int hold);
+/*
  * CAR_CFG of one carrier. eff_slot < 0 applies at once, otherwise slots from eff_slot on use the
  * new value and earlier ones the previous value.
  */
@@ -292,6 +300,13 @@ void gfh_model_cfg_eth(gfh_model_t *m, unsigned ethertype, int vlan_en, unsigned
                        int jumbo, uint64_t dst_mac, uint64_t src_mac);
 /* Moves the consumer of a direction's section table to a slot. Play-out and capture also do it. */
 void gfh_model_cons_slot(gfh_model_t *m, int dir, uint32_t slot);
+/*
+ * The time base is at now: the uplink consumer moves to the slot of the air symbol that ended last,
+ * in either direction. A UL C-plane frame does this at its arrival before its section is checked,
+ * and capture start does it too, because radio RX delivers a symbol only after it has ended. After a
+ * time step the caller must do it before checking a section that was in flight across the step.
+ */
+void gfh_model_ul_time(gfh_model_t *m, uint32_t now);
 
 /* BEAM WEIGHTS. write and commit return 1 when refused because a commit is pending. */
 int gfh_model_weight_write(gfh_model_t *m, int dir, int carrier, int beam, int ant, uint32_t value);

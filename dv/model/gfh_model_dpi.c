@@ -107,6 +107,7 @@ void gfh_dpi_reset(void) {
   gfh_cfg_reset(cfg_state());
 }
 void gfh_dpi_set_locked(int locked) { gfh_model_set_locked(state(), locked); }
+void gfh_dpi_hold_sections(int hold) { gfh_model_hold_sections(state(), hold); }
 
 void gfh_dpi_cfg_carrier(int carrier, int prb, int layers, int width, int eff_slot) {
   gfh_model_cfg_carrier(state(), carrier, prb, layers, width, eff_slot);
@@ -126,6 +127,7 @@ void gfh_dpi_cfg_eth(int ethertype, int vlan_en, int vlan_tci, int jumbo, long l
 }
 
 void gfh_dpi_cons_slot(int dir, int slot) { gfh_model_cons_slot(state(), dir, (uint32_t)slot); }
+void gfh_dpi_ul_time(int now) { gfh_model_ul_time(state(), (uint32_t)now); }
 
 /* BEAM WEIGHTS */
 int gfh_dpi_weight_write(int dir, int carrier, int beam, int ant, unsigned int value) {

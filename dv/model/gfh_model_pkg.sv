@@ -16,6 +16,7 @@ package gfh_model_pkg;
   localparam int M_RX_NOT_FOR_US = 2;  // Ethertype, disabled carrier or layer
   localparam int M_RX_MALFORMED = 3;  // stream unknown, counted globally
   localparam int M_RX_MALFORMED_STREAM = 4;  // counted for its stream
+  localparam int M_RX_HELD = 5;  // C-plane past the receive checks, section held
 
   // SECTION OUTCOMES
   localparam int M_SECT_ACCEPT = 0;
@@ -115,6 +116,7 @@ package gfh_model_pkg;
   // MODEL STATE AND CONFIGURATION
   import "DPI-C" function void gfh_dpi_reset();
   import "DPI-C" function void gfh_dpi_set_locked(input int locked);
+  import "DPI-C" function void gfh_dpi_hold_sections(input int hold);
   import "DPI-C" function void gfh_dpi_cfg_carrier(
     input int carrier,
     input int prb,
@@ -143,6 +145,7 @@ package gfh_model_pkg;
     input int dir,
     input int slot
   );
+  import "DPI-C" function void gfh_dpi_ul_time(input int now);
 
   // BEAM WEIGHTS
   import "DPI-C" function int gfh_dpi_weight_write(

@@ -108,6 +108,7 @@ typedef struct {
 
 struct gfh_model {
   int locked;
+  int hold_sections;
   car_sched_t car[GFH_NCARRIER];
   uint32_t dl_open;
   uint32_t dl_close;
@@ -256,6 +257,11 @@ void gfh_model_cons_slot(gfh_model_t *m, int dir, uint32_t slot) {
     if (b->valid && b->slot != slot && b->slot != gfh_slot_add(slot, 1)) b->valid = 0;
   }
   retire_cfg(m, slot);
+}
+
+void gfh_model_ul_time(gfh_model_t *m, uint32_t now) {
+  uint32_t last_ended = gfh_sym_sub(gfh_sym_at(now), 1);
+  gfh_model_cons_slot(m, GFH_UL, last_ended / GFH_SYM_PER_SLOT);
 }
 
 int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, int start_sym,
@@ -807,6 +813,8 @@ int gfh_model_rx_frame(gfh_model_t *m, const uint8_t *frame, int len, uint32_t a
   m->seq_expect[stream][plane] = (h.seq_id + 1) & 0xFF;
 
   if (h.msg_type != GFH_MSG_DL_U) {
+    if (m->hold_sections) return GFH_RX_HELD;
+    if (!dl) gfh_model_ul_time(m, arrival);
     gfh_model_section_add(m, dl ? GFH_DL : GFH_UL, stream, slot, (int)h.start_sym, (int)h.num_sym,
                           (int)h.section_id, (int)h.start_prb, (int)h.num_prb, (int)h.width,
                           (int)h.beam_id, arrival);
@@ -868,6 +876,8 @@ void gfh_model_cfg_eth(gfh_model_t *m, unsigned ethertype, int vlan_en, unsigned
 }
 
 void gfh_model_set_locked(gfh_model_t *m, int locked) { m->locked = locked; }
+
+void gfh_model_hold_sections(gfh_model_t *m, int hold) { m->hold_sections = hold; }
 
 /* LIFETIME */
 void gfh_model_reset(gfh_model_t *m) {

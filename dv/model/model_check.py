@@ -57,6 +57,8 @@ def bind(model):
         "gfh_model_cfg_windows": ([PTR] + [U32] * 7, None),
         "gfh_model_cfg_eth": ([PTR, ctypes.c_uint, INT, ctypes.c_uint, INT, ctypes.c_uint64, ctypes.c_uint64], None),
         "gfh_model_cons_slot": ([PTR, INT, U32], None),
+        "gfh_model_ul_time": ([PTR, U32], None),
+        "gfh_sym_at": ([U32], U32),
         "gfh_model_weight_write": ([PTR, INT, INT, INT, INT, U32], INT),
         "gfh_model_weight_read": ([PTR, INT, INT, INT, INT], U32),
         "gfh_model_weight_commit": ([PTR, INT, U32], INT),
@@ -216,6 +218,23 @@ def check_sections(model, m, c):
     # moving the consumer on empties the old slot
     model.gfh_model_cons_slot(m, DL, 1)
     c.eq("slot retired", add(m, DL, 0, 0, 0, 1, 9, 0, 1, 9, 3, (first - open_cyc) % PERIOD), SECT_SLOT)
+
+    # uplink consumer: slot of the air symbol that ended last, following a step either way
+    c.eq("symbol at its air time", [model.gfh_sym_at(air(model, n)) for n in (0, 1, 14, 71679)], [0, 1, 14, 71679])
+    c.eq("symbol just before the next", model.gfh_sym_at((air(model, 15) - 1) % PERIOD), 14)
+    x = 40
+    in_window = (air(model, x * 14) - open_cyc) % PERIOD
+    model.gfh_model_cfg_windows(m, OPEN_NS, CLOSE_NS, PLAYOUT_NS, 10**6, CLOSE_NS, 0, 0)
+    model.gfh_model_ul_time(m, air(model, (x - 1) * 14 + 1))
+    c.eq("UL slot after next", add(m, UL, 0, x + 1, 0, 1, 1, 0, 1, 9, 3, in_window), SECT_SLOT)
+    model.gfh_model_ul_time(m, (air(model, (x - 1) * 14 + 1) - 1) % PERIOD)
+    c.eq("UL consumer still before symbol 0 ended", add(m, UL, 0, x, 0, 1, 1, 0, 1, 9, 3, in_window), SECT_SLOT)
+    model.gfh_model_ul_time(m, air(model, (x - 1) * 14 + 1))
+    c.eq("UL next slot", add(m, UL, 0, x, 0, 1, 2, 0, 1, 9, 3, in_window), SECT_ACCEPT)
+    model.gfh_model_ul_time(m, (air(model, (x - 1) * 14) - 9000) % PERIOD)
+    c.eq("UL backward step, held section", add(m, UL, 0, x, 0, 1, 3, 1, 1, 9, 3, in_window), SECT_SLOT)
+    model.gfh_model_ul_time(m, air(model, (x - 1) * 14 + 1))
+    c.eq("UL section emptied by the step", add(m, UL, 0, x, 0, 1, 4, 0, 1, 9, 3, in_window), SECT_ACCEPT)
 
 
 def check_ring(model, m, c):

@@ -18,7 +18,7 @@ module gfh_tb_tests_race;
   localparam int CAL_STEPS = 4;  // PPS events that measure when the block takes a step
   localparam int CAL_JUMP = 2000;  // forward step of each of them
   localparam int SETTLE = 4000;  // a section is in the table this long after its arrival
-  // The arrival time is taken a few cycles after the last MAC beat, read here as at most 12. A
+  // The arrival time is taken a few cycles after the last MAC beat, read here as at most 12. A DL
   // section whose last beat came longer before the step must not be rejected for its slot.
   localparam int ARRIVAL_MAX = 12;
   // The last MAC beat is timed in MAC cycles and crosses to the core, so outcomes of two writes
@@ -28,7 +28,7 @@ module gfh_tb_tests_race;
   localparam int OUT_MALFORMED = 0;  // the write reached the receive checks first
   localparam int OUT_RANGE = 1;  // the write fell between the two checks
   localparam int OUT_ACCEPTED = 2;  // the write came after the section table
-  localparam int OUT_SLOT = 3;  // the step came before the arrival time was taken
+  localparam int OUT_SLOT = 3;  // the section met the consumer's slot after the step
 
   int beams[$] = '{17, 100, 511, 1023};
 
@@ -77,7 +77,7 @@ module gfh_tb_tests_race;
       OUT_MALFORMED: return "malformed at the receive checks";
       OUT_RANGE: return "range reject in the section table";
       OUT_ACCEPTED: return "accepted";
-      default: return "slot reject, arrival taken after the step";
+      default: return "slot reject after the step";
     endcase
   endfunction
 
@@ -165,10 +165,11 @@ module gfh_tb_tests_race;
   // ONE ROUND
   // The target is one section of stream (0, layer) for symbols 0 to 13 of slot x, over PRBs new_prb
   // to old_prb - 1, which fit the carrier when it arrives. Around its last MAC beat a PPS steps
-  // time back to the slot before x - 1, so a CAR_CFG0 write to new_prb applies to x while the
-  // section table still holds x - 1 and x. The block takes the step step_rel cycles after that beat
-  // and the write has PREADY write_rel cycles later. The target is kept from the model until its
-  // fate is read from the counters, and the model is then told in the order that gives that fate.
+  // time back to the slot before x - 1, so a CAR_CFG0 write to new_prb applies to x. The DL table
+  // still holds x - 1 and x, because play-out waits, but the UL table moves to x - 2 and x - 1 at
+  // once. The block takes the step step_rel cycles after that beat and the write has PREADY
+  // write_rel cycles later. The target is kept from the model until its fate is read from the
+  // counters, and the model is then told in the order that gives that fate.
   task automatic round(int dir, int x, int layer, int old_prb, int new_prb, int step_rel,
                        int write_rel, output int outcome, output int write_actual);
     int stream;
@@ -286,7 +287,7 @@ module gfh_tb_tests_race;
               ));
     endcase
 
-    if (outcome == OUT_SLOT && step_actual > ARRIVAL_MAX)
+    if (dir == M_DL && outcome == OUT_SLOT && step_actual > ARRIVAL_MAX)
       tb_fail($sformatf(
               "%s: slot reject of a section whose last MAC beat came %0d cycles before the step",
               what,
@@ -305,10 +306,12 @@ module gfh_tb_tests_race;
       result = model_frame(target, arrival, 0);
       if (result != M_RX_ACCEPT) tb_fail({what, ": the model does not take the target"});
       follow_carrier(slot_w, new_prb, width);
+      if (dir == M_UL) gfh_dpi_ul_time(int'(now_at(ready_cyc)));
     end else begin
       result = model_frame(target, arrival, 1);
       if (result != M_RX_HELD) tb_fail({what, ": the target fails the model's receive checks"});
       follow_carrier(slot_w, new_prb, width);
+      if (dir == M_UL) gfh_dpi_ul_time(int'(now_at(ready_cyc)));
       result = gfh_dpi_section_add(dir, stream, x, 0, 14, section_id, new_prb, old_prb - new_prb,
                                    width, beams[layer], int'(arrival));
       if (result != (outcome == OUT_RANGE ? M_SECT_REJ_RANGE : M_SECT_REJ_SLOT))
@@ -345,7 +348,8 @@ module gfh_tb_tests_race;
   // SWEEP
   // Every pair of step and write offsets, each round in a slot of its own reached by a forward
   // step. With the step fixed, a later write must not give an earlier outcome in the order
-  // malformed, range reject, accepted, and at least one round must reach the range reject.
+  // malformed, range reject, accepted. At least one DL round must reach the range reject and at
+  // least one UL round the slot reject.
   task automatic range_race(int dir, int x0, output int last_slot, output int prb);
     int x;
     int outcome;
@@ -390,7 +394,11 @@ module gfh_tb_tests_race;
             outcomes[OUT_ACCEPTED],
             outcomes[OUT_SLOT]
             ));
-    if (outcomes[OUT_RANGE] == 0) tb_fail("no round reached the range reject of the section table");
+    if (dir == M_DL && outcomes[OUT_RANGE] == 0)
+      tb_fail("no round reached the range reject of the section table");
+    // No UL range reject here, because the write follows the step and x has left the UL table
+    if (dir == M_UL && outcomes[OUT_SLOT] == 0)
+      tb_fail("no round reached the slot reject after the step");
   endtask
 
   // DOWNLINK
