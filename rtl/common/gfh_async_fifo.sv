@@ -34,6 +34,10 @@ module gfh_async_fifo #(
   // echo falls. The flags, echoes and their synchronizers are not reset, so that the handshake runs
   // during a reset, and both domains must be reset together at power-up.
   //
+  // After SETTLE_CYC cycles of its own reset a side has left the wait for an old echo in every
+  // reachable state, so its flags are then loaded with the in-reset state (flag up, no wait). This
+  // changes nothing in operation and lets the handshake settle from unknown power-up values.
+  //
   // Peer pointers pass one register more than the flags, so a pointer jump caused by a peer
   // reset is never used before the flag that announces it. An echo rises one cycle after the
   // pointer behind it is zero and is seen through as many registers as the pointer, so the
@@ -50,6 +54,8 @@ module gfh_async_fifo #(
     gray_to_bin = bin;
   endfunction
 
+  localparam int unsigned SETTLE_CYC = 16;  // the power-up reset length
+
   // STORAGE
   logic [WIDTH-1:0] mem_r[DEPTH];
 
@@ -60,6 +66,7 @@ module gfh_async_fifo #(
   logic wr_wait_r;  // flag dropped, echo still up
   logic wr_pend_r;  // reset met while waiting, raise the flag after the echo falls
   logic wr_ack_r;  // echo of the read side flag
+  logic [SETTLE_CYC-1:0] wr_settle_r;  // ones shifted in during the reset
   logic wr_peer_req;  // read side flag, synchronized
   logic wr_peer_ack_sync;
   logic wr_peer_ack_r;  // read side echo, lined up with the read pointer
@@ -83,6 +90,7 @@ module gfh_async_fifo #(
   logic rd_wait_r;
   logic rd_pend_r;
   logic rd_ack_r;
+  logic [SETTLE_CYC-1:0] rd_settle_r;
   logic rd_peer_req;
   logic rd_peer_ack_sync;
   logic rd_peer_ack_r;
@@ -149,9 +157,20 @@ module gfh_async_fifo #(
 
   // A reset acts through the next-state logic, and zeroes the pointer through the flag.
   always_ff @(posedge i_wr_clk) begin
-    wr_req_r      <= wr_req_nxt;
-    wr_wait_r     <= wr_wait_nxt;
-    wr_pend_r     <= wr_pend_nxt;
+    if (!i_wr_rst_n) wr_settle_r <= {wr_settle_r[SETTLE_CYC-2:0], 1'b1};
+    else wr_settle_r <= '0;
+  end
+
+  always_ff @(posedge i_wr_clk) begin
+    if (&wr_settle_r) begin
+      wr_req_r  <= 1'b1;
+      wr_wait_r <= 1'b0;
+      wr_pend_r <= 1'b0;
+    end else begin
+      wr_req_r  <= wr_req_nxt;
+      wr_wait_r <= wr_wait_nxt;
+      wr_pend_r <= wr_pend_nxt;
+    end
     wr_ack_r      <= wr_peer_req && (wr_gray_r == '0);
     wr_peer_ack_r <= wr_peer_ack_sync;
   end
@@ -246,9 +265,20 @@ module gfh_async_fifo #(
   end
 
   always_ff @(posedge i_rd_clk) begin
-    rd_req_r      <= rd_req_nxt;
-    rd_wait_r     <= rd_wait_nxt;
-    rd_pend_r     <= rd_pend_nxt;
+    if (!i_rd_rst_n) rd_settle_r <= {rd_settle_r[SETTLE_CYC-2:0], 1'b1};
+    else rd_settle_r <= '0;
+  end
+
+  always_ff @(posedge i_rd_clk) begin
+    if (&rd_settle_r) begin
+      rd_req_r  <= 1'b1;
+      rd_wait_r <= 1'b0;
+      rd_pend_r <= 1'b0;
+    end else begin
+      rd_req_r  <= rd_req_nxt;
+      rd_wait_r <= rd_wait_nxt;
+      rd_pend_r <= rd_pend_nxt;
+    end
     rd_ack_r      <= rd_peer_req && (rd_gray_r == '0);
     rd_peer_ack_r <= rd_peer_ack_sync;
   end

@@ -82,7 +82,7 @@ module gfh_bfp_decomp
   // Byte lane k of the rotated beat lands in every ring byte whose index is k mod 8.
   always_comb begin
     for (int k = 0; k < MAC_KEEP_W; k++) begin
-      in_rotated[8*k+:8] = i_data[8*(3'(k)-wr_ptr_r[2:0])+:8];
+      in_rotated[8*k+:8] = i_data[8*3'(3'(k)-wr_ptr_r[2:0])+:8];
     end
     for (int k = 0; k < RING_BYTES; k++) in_offset[k] = RING_PTR_W'(k) - wr_ptr_r;
   end
