@@ -203,6 +203,12 @@ package gfh_tb_pkg;
       car_pending[c] = 0;
       car_eff[c] = 0;
     end
+    mirror_reset_groups();
+  endfunction
+
+  // Reset values of the window, shaper and Ethernet groups
+  function automatic void mirror_reset_groups();
+    /*verilator no_inline_task*/
     dl_open_ns = 125000;
     dl_close_ns = 40000;
     dl_playout_ns = 30000;

@@ -195,6 +195,8 @@ module tb_top;
   gfh_tb_tests_small u_tests_small ();
   gfh_tb_tests_cov u_tests_cov ();
   gfh_tb_tests_mut u_tests_mut ();
+  gfh_tb_tests_race u_tests_race ();
+  gfh_tb_tests_wire u_tests_wire ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -288,6 +290,8 @@ module tb_top;
       "dl_two_carriers": u_tests_dl.dl_two_carriers();
       "dl_cplane_burst": u_tests_dl.dl_cplane_burst();
       "dl_cplane_64": u_tests_dl.dl_cplane_64();
+      "dl_cplane_burst_no_gap": u_tests_wire.dl_cplane_burst_no_gap();
+      "dl_two_carriers_no_gap": u_tests_wire.dl_two_carriers_no_gap();
       "dl_beam_partial": u_tests_dl.dl_beam_partial();
       "dl_beam_after_reset": u_tests_dl.dl_beam_after_reset();
       "dl_beam_uncommitted": u_tests_dl.dl_beam_uncommitted();
@@ -316,9 +320,12 @@ module tb_top;
       "ul_sect_reject": u_tests_sect.ul_sect_reject();
       "ul_commit_race": u_tests_sect.ul_commit_race();
       "ul_small_frames": u_tests_small.ul_small_frames();
+      "ul_small_frames_no_gap": u_tests_wire.ul_small_frames_no_gap();
       "ul_small_stall": u_tests_mut.ul_small_stall();
       "ul_slot_fields": u_tests_mut.ul_slot_fields();
       "ul_step_discard": u_tests_mut.ul_step_discard();
+      "dl_range_race": u_tests_race.dl_range_race();
+      "ul_range_race": u_tests_race.ul_range_race();
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();
