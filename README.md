@@ -55,7 +55,7 @@ register header is `include/gfh_regs.h`.
 
 ## Building and testing
 
-Test command: `make lint elab test formal`
+Test command: `make lint elab test coverage formal mutants`
 
 | Target | What it runs |
 |---|---|
