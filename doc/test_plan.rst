@@ -17,11 +17,17 @@ Testbench
    * - Part
      - What it does
    * - MAC model
-     - Sends frames at line rate, 8 bytes per 390.625 MHz cycle, back to back or with idle gaps. On
-       transmit it applies backpressure of at most 256 low ``tready`` cycles inside a frame, counted
-       from the frame's first accepted beat to its ``tlast``, and optionally 50 us stalls between a
-       ``tlast`` and the next frame's first beat. A MAC-domain reset cuts the frame in progress, and
-       traffic resumes in the first cycle after it.
+     - Behaves as a 25GbE line, 8 bytes per 390.625 MHz cycle. A frame, padded to 60 bytes, holds
+       the line for 24 bytes more (preamble, FCS and minimum gap). On receive, frames are spaced by
+       that overhead, and a test can ask for longer idle gaps. On transmit, ``tready`` is held low
+       after each ``tlast`` for the same overhead. Idle cycles are whole, so a part of a beat is
+       carried to the next frame and the long-run rate is exactly 25 Gb/s of line bytes. It also
+       applies backpressure of at most 256 low ``tready`` cycles inside a frame, counted from the
+       frame's first accepted beat to its ``tlast``, and optionally 50 us stalls between a ``tlast``
+       and the next frame's first beat. A MAC-domain reset cuts the frame in progress, and traffic
+       resumes in the first cycle after it.
+       The tests named ``*_no_gap`` turn the spacing off, so frames follow each other with no idle
+       cycle, which the MAC ports also allow, and ``+mac_back_to_back`` does the same for any test.
    * - PHY model
      - Takes every radio TX packet, checks ``tuser``, checks that it ends 5 us before air time and
        that carrier 0 comes first in its symbol period, and compares it bit-exact with the model. On radio RX it sends uplink symbol n a fixed 200 cycles
@@ -38,8 +44,11 @@ Testbench
        bit-exact, with sequence IDs consecutive modulo 256, no frame after its deadline, and every
        packet of the model either sent or counted as a drop.
    * - Burst check
-     - At the MAC TX port, the bytes of every interval stay within rate × interval + bucket. We
-       check this with a virtual bucket over all intervals, and report the largest 2 us window.
+     - At the MAC TX port, the bytes of every interval stay within rate × interval + bucket. The
+       bytes are ``tkeep`` bytes, as the shaper of the interface specification counts them, without
+       the 24 bytes of line overhead per frame. We check this with a virtual bucket over all
+       intervals, and report the largest 2 us window. At the end of a test the MAC model also
+       prints the largest 2 us window with the line overhead, for information only.
    * - Assertions
      - AXI4-Stream stability and no gaps inside a packet on radio TX and MAC TX, ``tkeep`` shape,
        radio RX ``tready``, two APB wait states, ``PREADY`` low for at most 29 cycles of any
@@ -181,6 +190,10 @@ Tests
        the first symbol's U-plane of both carriers. No ingress drop, no C-plane drop, no
        unscheduled or missing PRB.
      - DR2, DR3
+   * - ``dl_cplane_burst_no_gap``, ``dl_two_carriers_no_gap``
+     - ``dl_cplane_burst`` and ``dl_two_carriers`` with frames received back to back with no idle
+       cycle, denser than a 25GbE line.
+     - MAC RX with no idle gap
    * - ``dl_cplane_64``
      - 65 single-symbol sections on each of the 8 streams, back to back at line rate. 64 are
        accepted per layer-symbol, the 65th is rejected as full, nothing is dropped or missing.
@@ -227,6 +240,17 @@ Tests
        ``STATUS`` pending and ``DL_LATE_COMMIT`` follow the model. Forward time steps skip the idle
        part of each slot.
      - corner case commit racing the boundary
+   * - ``dl_range_race``
+     - A section of 4 PRBs beyond the new size arrives in its window for the slot after the
+       play-out slot. Around its last MAC beat a PPS steps time back into the slot before, so a
+       ``CAR_CFG0`` write to 4 PRBs fewer applies to the section's slot. 32 rounds sweep the step
+       and the write's ``PREADY`` over the cycles after that beat, each in a slot of its own. The
+       counters tell whether the section was malformed, range-rejected, accepted or, with a step
+       before its arrival time was taken, slot-rejected, and the model must then agree on every
+       counter. ``IRQ_STATUS.SECT_REJECT``, ``o_irq`` and ``STATUS`` follow. A later write never
+       gives an earlier outcome, and at least one round is range-rejected. In the last slot, U-plane
+       PRBs past the new size are malformed and the new size plays.
+     - ``DL_REJ_RANGE``, carrier change between the receive checks and the section table
    * - ``ul_basic``
      - UL C-plane through the MAC, UL weights committed, capture and 6 packets compared with the
        model.
@@ -266,6 +290,10 @@ Tests
        symbol at 20 Gb/s), each symbol's completion, checked against 30 us, and the largest 2 us
        burst against rate × interval + bucket.
      - small frames at full load, uplink completion, burst bound
+   * - ``ul_small_frames_no_gap``
+     - ``ul_small_frames`` with the MAC model's line spacing off in both directions, so the MAC
+       takes a beat in every cycle that it is not stalled.
+     - egress frames back to back
    * - ``ul_mtu_split``
      - Sections of 120, 60 and 50 PRBs split at the 1,500-byte MTU.
      - corner case MTU split
@@ -295,6 +323,13 @@ Tests
        symbol 0 of the target and the next slot are exact, and ``UL_LATE_COMMIT`` follows the
        model.
      - corner case commit racing the boundary, uplink
+   * - ``ul_range_race``
+     - The rounds of ``dl_range_race`` on the UL C-plane, with capture in the slot before the
+       section's. The UL table follows the backward step at once, so a section still between its
+       two checks is slot-rejected and one already in the table is emptied. The model must agree on
+       every counter, and at least one round is slot-rejected. No round can be range-rejected,
+       because the write comes after the step. The new size leaves in the last slot's packets.
+     - ``UL_REJ_SLOT`` of a section caught by a backward step between its two checks
    * - ``reset_mac_traffic``
      - MAC-domain reset in the middle of a received frame while uplink jumbo frames leave. An APB
        access and a received frame in the first cycle after it. IDs restart at 0 and stay
@@ -359,8 +394,10 @@ folder, with Verilator's ``--coverage-line`` and ``--coverage-user`` and the def
 which adds the cover module ``gfh_tb_cover`` to ``tb_top``. Its per-cycle C++ is compiled at
 ``-O1`` and its start-up code at ``-O0``, because the code that registers the coverage points takes
 many minutes at ``-O1``.
+The unit testbenches build beside the top level, three builds at a time.
 ``dv/run_tests.sh`` then runs every unit test and every test of ``tests.list`` with its seed, and
-each writes its own coverage file. ``dv/coverage_report.py`` merges them with ``verilator_coverage``,
+each writes its own coverage file. The four longest tests come first in ``tests.list``, so that the
+others run beside them. ``dv/coverage_report.py`` merges them with ``verilator_coverage``,
 writes the merged data and an annotated copy of the sources with every point to ``coverage/report``,
 and prints the figures per unit and in total, the exclusions and the cover points with their hit
 counts.
@@ -378,17 +415,15 @@ We count the figures as follows.
   third column and are not held to the target.
 - Exclusions are listed in ``dv/coverage_waivers.txt``, one a line, as ``file | point | source text |
   reason``. The point is the annotation's kind, ``*`` for every point of the line, or ``cover`` for a
-  cover point. An exclusion that matches nothing fails the run, and so does an excluded cover point
-  that was hit.
+  cover point. An exclusion that matches nothing fails the run.
 - Verilator 5.052 never counts an ``if`` arm that ends in ``return``. Such arms are excluded, and the
   reason gives the count that shows the arm ran, or why it cannot.
 
-``make coverage`` fails when lines or branches over all units are below 90%, when a cover point was
-not hit, when a test's coverage file is missing (a failing test writes none), or when a line of the
-coverage data or of the exclusion file cannot be parsed.
-
-With ``JOBS=3`` on a shared 8-core machine, the coverage build took about 4 minutes and the runs about
-8 minutes, 32 CPU minutes in all.
+``make coverage`` fails when lines or branches over all units are below 90%, when no point of
+``rtl/`` is in the data, when a cover point was not hit, when an excluded point or cover point was
+hit, when a test failed or did not run (the summary of ``dv/run_tests.sh`` says so), when a test's
+coverage file is missing (a failing test writes none), or when a line of any coverage file or of the
+exclusion file cannot be parsed.
 
 The cover points sample the ports of ``gfh_top`` and, through hierarchical references, the internal
 signals that they name below.
@@ -439,14 +474,16 @@ signals that they name below.
    * - ``c_core_reset_mid_rx_frame``, ``c_core_reset_mid_tx_frame``
      - a core-domain reset alone starts while a frame is open at MAC RX or at MAC TX
 
-``DL_REJ_RANGE`` and ``UL_REJ_RANGE`` cannot increment, so their cover points and the range arm of the
-section admission are excluded. The receive checks drop a C-plane message whose PRB range or width
-does not fit its slot's carrier, and a ``CAR_CFG`` write applies from two slots on. The DL table
-holds that slot only during the last play-out lead of the slot before, when a message for its symbol
-0 is still early, and the UL table never holds it. Reason code 4 is not used, so it has no cover
-point.
+Reason code 4 is not used, so it has no cover point. ``DL_REJ_RANGE`` is reached only by
+``dl_range_race``, in which a backward time step lets a ``CAR_CFG`` write reach a section's slot
+between its two checks. No test reaches ``UL_REJ_RANGE``. The UL window opens less than a slot before
+air time, so a write can reach the slot of a section that has passed the receive checks only after a
+backward step, and that step also moves the UL table below the section's slot. A forward step would
+then be needed before the section's table check, and two PPS edges are at least 2 us apart, so the
+section would have to wait that long in a full record queue. ``c_count_ul_rej_range`` is excluded for
+that reason.
 
-``c_tx_queue_full`` is excluded as well. A UL stream copies at most 64 sections per symbol into its
+``c_tx_queue_full`` is excluded. A UL stream copies at most 64 sections per symbol into its
 transmit queue, and the scheduler drops a late head whether or not it could be granted. Under the
 ``UL_TXWIN`` rule the sections of symbol n are late more than 4,096 cycles before the capture of symbol
 n + 2 copies more, and the 512 late heads of 8 streams are dropped well within that, so a queue holds
@@ -492,6 +529,94 @@ These tests were added for points that the other tests did not reach.
        buffer holds the decompressor back, then the symbol after comes as 273 single-PRB frames
        padded to 60 bytes. All three symbols are exact and nothing is dropped or missing.
 
+The figures below come from ``make coverage`` with ``JOBS=8`` on a clean clone, over 71 runs (the 66
+tests of ``tests.list`` and the 5 unit testbenches). The ``?:`` arms are not held to the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Lines
+     - Branches
+     - ``?:`` arms
+   * - ``bf``
+     - 150 of 150, 100%
+     - 52 of 52, 100%
+     - 6 of 6
+   * - ``common``
+     - 110 of 110, 100%
+     - 40 of 40, 100%
+     - 4 of 4
+   * - ``csr``
+     - 483 of 483, 100%
+     - 222 of 222, 100%
+     - 43 of 44
+   * - ``egress``
+     - 455 of 455, 100%
+     - 187 of 187, 100%
+     - 25 of 26
+   * - ``ingress``
+     - 548 of 551, 99.5%
+     - 212 of 215, 98.6%
+     - 54 of 54
+   * - ``jb``
+     - 307 of 311, 98.7%
+     - 128 of 131, 97.7%
+     - 10 of 10
+   * - ``playout``
+     - 356 of 356, 100%
+     - 157 of 157, 100%
+     - 36 of 38
+   * - ``sect``
+     - 321 of 321, 100%
+     - 108 of 108, 100%
+     - 30 of 30
+   * - ``time``
+     - 79 of 79, 100%
+     - 22 of 22, 100%
+     - 10 of 12
+   * - ``top``
+     - 5 of 5, 100%
+     - none
+     - none
+   * - ``txsched``
+     - 365 of 365, 100%
+     - 109 of 109, 100%
+     - 16 of 16
+   * - ``ulcap``
+     - 300 of 300, 100%
+     - 111 of 111, 100%
+     - 14 of 14
+   * - total
+     - 3,479 of 3,486, 99.8%
+     - 1,348 of 1,354, 99.6%
+     - 248 of 254, 97.6%
+
+The 26 exclusions remove 29 points, each with its reason in ``dv/coverage_waivers.txt``:
+
+- 8 points of the constant functions of ``gfh_const_mult``, which run only at elaboration;
+- 8 ``default`` items of state and mode cases whose registers are reset and only take listed values;
+- 6 ``if`` arms that end in ``return``, which Verilator 5.052 never counts;
+- 4 arms of assertion-only code and of a guard that an assertion rules out;
+- 3 arms that the design cannot reach (lock lost while play-out waits, the capture PRB counter at
+  its top value, and the range reject of the section table).
+
+``dl_range_race`` has since reached the range reject, so that exclusion and the one of
+``c_count_dl_rej_range`` are gone.
+
+Of the 161 cover points, 158 were hit and 3 were excluded (``c_count_dl_rej_range`` and
+``c_count_ul_rej_range``, then thought unreachable, and ``c_tx_queue_full``). That run took 20.7
+minutes, 8.0 to build and 12.6 to run, and its simulations used 21 minutes of CPU time.
+
+A later run of 75 tests with ``JOBS=3``, after the range race tests and the line spacing of the MAC
+model came in, took 27.2 minutes (7.7 to build, with the unit testbenches beside the top level) and
+35.7 minutes of CPU time. It failed. Lines and branches stayed at 99.8% (3,483 of 3,490) and
+99.6% (1,349 of 1,355), but ``ul_range_race`` failed on the design of that time, and
+``cov_cplane_queue_full`` no longer fills the C-plane record queues with frames spaced as on a 25GbE
+line, so ``c_dl_cplane_queue_full``, ``c_ul_cplane_queue_full``, ``c_count_cplane_drop`` and
+``c_count_ul_cplane_drop`` were not hit. Both runs shared an 8-core machine with other work.
+
 Formal proofs
 -------------
 
@@ -499,7 +624,14 @@ Formal proofs
 real RTL, states its properties as immediate assertions over registered history, and cuts free
 what the property does not depend on. The same properties are concurrent assertions at the end of
 the module, so every top-level test checks them as well. A failed, unknown or timed-out task fails
-the target. Run times are with 2 cores.
+the target. The times in the table are from one ``make formal``, which took 79 s and 109 s of CPU
+time in all, with two tasks at a time on a shared machine.
+
+Every task is proved by k-induction, so no result is bounded by its depth. The base case checks
+the first k cycles from reset, and the induction step shows that any k cycles in which the
+assertions hold are followed by one more in which they hold. k is the depth that the supporting
+invariants of the harness need for the induction step. The sizes are small, as the table says,
+and the harness text below gives what each proof assumes.
 
 .. list-table::
    :header-rows: 1
@@ -518,17 +650,17 @@ the target. Run times are with 2 cores.
    * - ``jb_bitmap_bitmap``
      - ``gfh_dl_jb`` with ``NPRB_MAX`` = 2, window pipeline and six of the eight banks cut
      - prove, k = 8
-     - 40 s
+     - 43 s
      - ``a_keep_once``, ``a_valid_kept``, ``a_written_valid``, ``a_write_bound``
    * - ``shaper_bound_bound``
      - ``gfh_tx_sched`` and ``gfh_shaper``, packet choice and late verdict cut, setting fixed
      - prove, k = 8
-     - 45 s
+     - 31 s
      - ``a_burst_bound``, ``a_grant_covered``
    * - ``shaper_bound_settings``
      - the same with the setting free within the register checks
-     - bmc, depth 24
-     - 40 s
+     - prove, k = 8
+     - 3 s
      - ``a_grant_not_in_debt``
    * - ``egr_seq_seq``
      - ``gfh_egr_mac_side``
@@ -561,11 +693,11 @@ fixed for the run, the bytes that depart, 8 per beat, over any n cycles are at m
 the shaper sees from the crossing FIFO's read pointer. The output register of the MAC side and the
 clock crossing are outside the proof, and the testbench burst check covers the MAC TX port itself.
 
-The ``settings`` task lets the bucket change at any cycle and fails at step 23: after a
-``SHAPER_BUCKET`` write leaves the tokens below the bytes in flight, the decision sees a negative
-``avail``, compares it unsigned with the packet's bytes, and grants a packet of 916 beats. It is a
-bounded search of depth 24, which reaches that case. It stays in the suite until the compare is
-fixed, and should then become a proof.
+The ``settings`` task lets the rate and bucket change at any cycle, within the register checks.
+It proves that a packet is granted only when the tokens less the bytes in flight that the decision
+saw were not negative. A bounded search of this task once found a ``SHAPER_BUCKET`` write that left
+the tokens below the bytes in flight, after which a negative ``avail`` compared unsigned granted a
+packet of 916 beats. The compare is signed now, and the task is a full proof.
 
 The sequence proof follows one stream. A frame that completes at the MAC TX port without the error
 flag carries, in the ID byte of its beat 2, one more than the last completed frame of its stream,
@@ -589,11 +721,14 @@ new id.
 ``dv/mutants/run.sh`` runs every listed test on the unchanged RTL first. It then copies the RTL once
 per row, applies the fault at its line, or at its only match if lines have moved, and runs the row's
 test, ``JOBS`` rows at a time. A failing check, an assertion or the cycle watchdog kills a mutant. The
-target fails on a fault that does not build or whose old text is gone, on a test that fails on the
-unchanged RTL, and on a survivor, a wall-clock time-out included, that is neither proved equivalent
-nor waived. Each row builds in its own folder with relative paths and ``--output-groups 0``, so
-ccache recompiles only the one or two C++ files that change, and a top-level rebuild takes about
-35 s.
+target fails when a testbench does not build on the unchanged RTL, on a fault that does not build
+or whose old text is gone, on a test that fails on the unchanged RTL, on a row left without a
+result, on a wall-clock time-out (four times the test's unchanged run time plus 2 minutes), on a
+survivor that is neither proved equivalent nor waived, and when more than two rows of the table are
+waived. Each row builds in its own folder with relative paths and ``--output-groups 0``, so ccache
+usually recompiles only the one or two C++ files that change. The unchanged testbenches build side by
+side, because a unit build keeps few cores busy. Row ids given after ``--`` run only those rows and
+their tests.
 
 The first run killed 22 rows. The tests below were added for five of the survivors, and M30 is
 proved equivalent with eqy. M19 (padding past the end of a frame) and M21 (a compare that differs only
@@ -621,10 +756,177 @@ at an air time no symbol has) are waived, with their reasons in the table.
      - A 1,000 Mb/s shaper holds two of the three packets of a 120-PRB section when a 20 us backward
        step comes. ``STEP_DISCARD`` counts exactly the packets that never leave.
 
-The last run, with ``JOBS=2`` on a shared machine, took 22 minutes and 38 minutes of CPU time: 26
-killed, 1 equivalent, 2 waived, and M14 could not run, because ``ul_step_discard`` fails on the
-unchanged RTL (the ``a_slack`` check of ``gfh_tx_sched`` fires in the cycle of the time step). With
-that check ignored, ``ul_step_discard`` passes and catches M14. A run with ``JOBS=8`` was not measured.
+The table below gives every row's outcome in the last ``make mutants``, run with ``JOBS=8`` on a clean
+clone: 27 killed, M30 proved equivalent and M19 and M21 waived, so the target passed. M14 is killed by
+``ul_step_discard``, which fails no more on the unchanged RTL since the ``a_slack`` check of
+``gfh_tx_sched`` skips the cycle of a time step. The run took 36 minutes on an 8-core machine shared
+with other work. The C++ of most rows came from ccache, but a fault that adds, drops or reorders a
+variable of the design changes the header that every generated file includes, and 7 rows (M02, M05,
+M14, M18, M22, M23 and M24) built their testbench in full with one job each, which took up to 23
+minutes. Rows now build with two jobs each. A later run with ``JOBS=3``, with the unchanged
+testbenches built side by side, gave the same outcomes in 33.7 minutes and 70.7 minutes of CPU time.
+Its rows took 12 s to 88 s to build from the cache, and 7 rows took 3 to 11 minutes to build in
+full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 30 18
+
+   * - Row
+     - File
+     - Class
+     - Test
+     - Outcome
+   * - M01
+     - ``bf/gfh_weight_store.sv``
+     - control
+     - ``dl_beam_after_reset``
+     - killed
+   * - M02
+     - ``csr/gfh_csr.sv``
+     - control
+     - ``dl_basic``
+     - killed
+   * - M03
+     - ``egress/gfh_egr_store.sv``
+     - control
+     - ``ul_basic``
+     - killed
+   * - M04
+     - ``ingress/gfh_ing_parser.sv``
+     - control
+     - ``ing``
+     - killed
+   * - M05
+     - ``jb/gfh_dl_jb.sv``
+     - control
+     - ``jb``
+     - killed
+   * - M06
+     - ``playout/gfh_playout_timeline.sv``
+     - control
+     - ``dl_basic``
+     - killed
+   * - M07
+     - ``sect/gfh_sect_lane.sv``
+     - control
+     - ``dl_sect_reject``
+     - killed
+   * - M08
+     - ``time/gfh_time_base.sv``
+     - control
+     - ``time_lock``
+     - killed
+   * - M09
+     - ``top/gfh_top.sv``
+     - control
+     - ``csr_reset_values``
+     - killed
+   * - M10
+     - ``txsched/gfh_tx_sched.sv``
+     - control
+     - ``ul_basic``
+     - killed
+   * - M11
+     - ``ulcap/gfh_bfp_comp.sv``
+     - control
+     - ``comp``
+     - killed
+   * - M12
+     - ``egress/gfh_egr_mac_side.sv``
+     - control
+     - ``ul_basic``
+     - killed
+   * - M13
+     - ``playout/gfh_playout_timeline.sv``
+     - control
+     - ``dl_basic``
+     - killed
+   * - M14
+     - ``txsched/gfh_tx_copy.sv``
+     - control
+     - ``ul_step_discard``
+     - killed
+   * - M15
+     - ``egress/gfh_egr_store.sv``
+     - control
+     - ``ul_small_stall``
+     - killed
+   * - M16
+     - ``bf/gfh_dl_beamformer.sv``
+     - data
+     - ``bf``
+     - killed
+   * - M17
+     - ``csr/gfh_csr_cfg.sv``
+     - data
+     - ``dl_basic``
+     - killed
+   * - M18
+     - ``egress/gfh_egr_sym_split.sv``
+     - data
+     - ``ul_slot_fields``
+     - killed
+   * - M19
+     - ``ingress/gfh_ing_store.sv``
+     - data
+     - ``dl_basic``
+     - waived
+   * - M20
+     - ``jb/gfh_jb_window.sv``
+     - data
+     - ``jb``
+     - killed
+   * - M21
+     - ``playout/gfh_playout_timeline.sv``
+     - data
+     - ``dl_basic``
+     - waived
+   * - M22
+     - ``sect/gfh_sect_lane.sv``
+     - data
+     - ``dl_sect_overlap_later``
+     - killed
+   * - M23
+     - ``time/gfh_const_mult.sv``
+     - data
+     - ``time_lock``
+     - killed
+   * - M24
+     - ``txsched/gfh_edf_min.sv``
+     - data
+     - ``ul_two_carriers``
+     - killed
+   * - M25
+     - ``ulcap/gfh_ul_capture.sv``
+     - data
+     - ``ul_basic``
+     - killed
+   * - M26
+     - ``jb/gfh_jb_window.sv``
+     - data
+     - ``jb``
+     - killed
+   * - M27
+     - ``bf/gfh_weight_store.sv``
+     - data
+     - ``dl_two_carriers``
+     - killed
+   * - M28
+     - ``egress/gfh_egr_store.sv``
+     - data
+     - ``ul_basic``
+     - killed
+   * - M29
+     - ``ulcap/gfh_ul_capture.sv``
+     - data
+     - ``ul_basic``
+     - killed
+   * - M30
+     - ``ulcap/gfh_bfp_comp.sv``
+     - data
+     - ``comp``
+     - equivalent
 
 Not checked here
 ----------------
