@@ -65,6 +65,100 @@ The constraint file is the one of the synthesis runs, with no change for layout.
 ideal driver at the port, and the flow buffers them like any other high-fanout net. The check reports
 the setup and hold slack of the paths from every reset port apart, in ``pnr_timing.txt``.
 
+Reduced sizes
+-------------
+
+``GFH_LAYOUT_REDUCED`` sets four sizes of the package. The units keep their RTL, and only their
+generate loops and derived widths follow the smaller sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Full
+     - Reduced
+     - Units that shrink with it
+   * - ``NLAYER``, layers per carrier
+     - 4
+     - 2
+     - section tables, jitter buffer, beamformer, combiner, UL capture
+   * - ``NPRB_MAX``, PRBs per carrier
+     - 273
+     - 24 (a 10 MHz carrier)
+     - section tables, jitter buffer, UL capture
+   * - ``NBEAM``, beam IDs per carrier
+     - 1,024
+     - 512
+     - weight stores
+   * - ``CNT_W``, event counter width
+     - 32
+     - 12
+     - CSR block
+
+- The layer and stream widths of the package follow ``NLAYER``, so a stream is still its carrier and
+  layer side by side, and lane s of a unit serves layer s mod ``NLAYER`` of carrier s / ``NLAYER``.
+  The message header keeps its byte layout, and its reserved bits take up the narrower layer and
+  beam fields.
+- The CSR block refuses a carrier of more than two layers, as it refuses more than four at full size.
+  Counters keep the register map and saturate at 4,095.
+- At 24 PRBs the 28 allocation rows of a section lane (672 bits) fall below the macro limit and are
+  kept in flops. The other RAMs of these units stay in macros.
+- Verilator ``-Wall``, slang and the elaboration checks of ``make elab`` are clean with the define.
+  The top level and the unit testbenches are not simulated at these sizes.
+
+The cells below are from the flow's synthesis step alone, the mapped count with macros and before
+the fan-out buffers, as in the synthesis note. The full-size column is that note's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, full size
+     - Cells, reduced
+     - Macros, reduced
+   * - ``gfh_csr``
+     - 53,243
+     - 33,745
+     - 0
+   * - ``gfh_weight_store``
+     - 56,395
+     - 32,891
+     - 8
+   * - ``gfh_weight_store_ul``
+     - 58,825
+     - 30,646
+     - 8
+   * - ``gfh_ul_capture``
+     - 106,673
+     - 50,209
+     - 8
+   * - ``gfh_dl_jb``
+     - 155,162
+     - 35,312
+     - 8
+   * - ``gfh_sect_table``
+     - 122,763
+     - 55,954
+     - 76
+   * - ``gfh_sect_table_dl``
+     - 106,825
+     - 48,232
+     - 20
+   * - ``gfh_dl_beamformer``
+     - 127,328
+     - 63,024
+     - 0
+   * - ``gfh_ul_combiner``
+     - 131,591
+     - 65,667
+     - 0
+
+Five units stay above the 35,000 cells at which a layout routes in about an hour. The UL capture
+keeps one compressor per layer, the section tables keep per-lane logic that does not shrink with
+the PRB count, and the beamformer and combiner keep eight multiply-accumulate cells each. One layer
+per carrier would halve them again, but it leaves the layer field without a bit, and the stream
+numbering and the lane index would then disagree.
+
 Results
 -------
 
@@ -101,7 +195,44 @@ largest peak of any step.
      - 0
      - 53 min
      - 3.3 GB
+   * - ``gfh_bfp_decomp``
+     - full
+     - 13,840
+     - 1,725
+     - 42.7 %
+     - 591.4
+     - 0
+     - 32.1
+     - 0
+     - 0
+     - 124 min
+     - 4.2 GB
 
-``gfh_time_base`` meets every target. The worst hold path starts at ``i_rst_n``, and the reset tree
-meets setup with 945.1 ps to spare. Detailed routing takes 40 of the 53 minutes and sets the memory
-peak. The run was made on commit 7ee049e.
+Both units meet every target, and the table below gives the paths from their reset port apart. Both
+runs were made on commit 7ee049e.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reset port
+     - Setup WC
+     - Hold BC
+   * - ``gfh_time_base``
+     - ``i_rst_n``
+     - 945.1
+     - 25.5
+   * - ``gfh_bfp_decomp``
+     - ``i_rst_n``
+     - 783.0
+     - 40.5
+
+Detailed routing takes most of the run time and sets the memory peak (40 of 53 minutes for the time
+base, 92 of 124 for the decompressor). The router starts from 867 and 3,426 violations, mostly at the
+M2 pins, and clears them in four and five iterations.
+
+The minimum input delay of 30 ps is counted from the clock port, while the flops see the insertion
+delay of the clock tree. Hold repair after clock-tree synthesis therefore buffers the paths from input
+ports that reach a flop with little logic, 1,026 buffers (683 endpoints) in the decompressor and 6 in
+the time base. We keep the constraint as it is because the driving unit sees the same tree delay on
+its own clock, so these buffers overstate what the linked design would need.
