@@ -228,8 +228,8 @@ runs were made on commit 7ee049e.
      - 40.5
 
 Detailed routing takes most of the run time and sets the memory peak (40 of 53 minutes for the time
-base, 92 of 124 for the decompressor). The router starts from 867 and 3,426 violations, mostly at the
-M2 pins, and clears them in four and five iterations.
+base, 92 of 124 for the decompressor). The router starts from 867 and 3,426 violations, most of them on
+M2, and clears them after six and seven iterations.
 
 The minimum input delay of 30 ps is counted from the clock port, while the flops see the insertion
 delay of the clock tree. Hold repair after clock-tree synthesis therefore buffers the paths from input
