@@ -7,7 +7,9 @@ PNR_CORES ?= 2
 # Two layouts at most run on the machine at once, whoever starts them. A unit waits for a free slot.
 PNR_SLOTS ?= /tmp/gfh_pnr_slot1 /tmp/gfh_pnr_slot2
 
-pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+# The flow's own makefile must run serially, because some of its outputs are side effects of
+# another target.
+pnr_flow = $(MAKE) -j 1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
 	GFH_UNIT=$(1) GFH_LAYOUT=1 WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr
