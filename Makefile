@@ -59,16 +59,20 @@ numerics:
 full-load: $(BUILD)/top/Vtb_top
 	$(BUILD)/top/Vtb_top +test=full_load +seed=46 +verilator+rand+reset+2 +verilator+seed+46
 
-# One-line RTL faults of dv/mutants/mutants.tsv, each built on a copy of the RTL and run against its test
+# One-line RTL faults of dv/mutants/mutants.tsv, each built on a copy of the RTL and run against its test.
+# A fault that changes the design's main header misses the compiler cache in every file, so the
+# mutant builds take -O1, which compiles about three times faster than -O2.
+MUTANT_FLAGS := $(subst OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT),OPT_FAST=-O1 OPT_GLOBAL=-O1,$(SIM_FLAGS))
 .PHONY: mutants
 mutants:
-	dv/mutants/run.sh $(BUILD)/mutants $(JOBS) $(SIM_FLAGS)
+	dv/mutants/run.sh $(BUILD)/mutants $(JOBS) $(MUTANT_FLAGS)
 
 # Line, branch and cover-point coverage of every unit and top-level test, in a build of its own at
-# -O1 to keep that build short
+# -O1 to keep that build short. The unit testbenches build beside the top level, three builds at a
+# time, because one unit build keeps few cores busy.
 COV_FLAGS := --coverage-line --coverage-user +define+GFH_COVERAGE
 coverage:
-	$(MAKE) BUILD=$(BUILD)/coverage SIM_OPT=-O1 SIM_EXTRA="$(COV_FLAGS)" sim-build
+	$(MAKE) -j 3 BUILD=$(BUILD)/coverage SIM_OPT=-O1 SIM_EXTRA="$(COV_FLAGS)" sim-build
 	rm -rf $(BUILD)/coverage/data
 	mkdir -p $(BUILD)/coverage/data
 	status=0; \
@@ -96,6 +100,16 @@ synth:
 .PHONY: sta-top
 sta-top:
 	$(MAKE) -j 2 -f syn/synth.mk BUILD=$(BUILD) sta-top
+
+# One top-level test and the X check from reset on the netlists of make synth, outside CI
+.PHONY: gate
+gate:
+	$(MAKE) -k -f syn/gate.mk BUILD=$(BUILD) JOBS=$(JOBS)
+
+# Layout of every unit on ASAP7, two at a time, outside CI
+.PHONY: pnr
+pnr:
+	$(MAKE) -j 2 -f syn/pnr.mk BUILD=$(BUILD) pnr
 
 clean:
 	rm -rf $(BUILD)

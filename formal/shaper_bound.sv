@@ -2,7 +2,7 @@
 module gfh_shaper_bound_check
   import gfh_pkg::*;
 #(
-    localparam int unsigned FRAC_W = 24,
+    localparam int unsigned FRAC_W = SHAPER_FRAC_W,
     localparam int unsigned CALC_W = 16 + FRAC_W + 2,
     localparam int unsigned BEAT_SHIFT = FRAC_W + 3,
     localparam int unsigned ENV_W = FRAME_LEN_W + 2

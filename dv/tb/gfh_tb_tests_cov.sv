@@ -218,6 +218,9 @@ module gfh_tb_tests_cov;
     tb_top.u_env.lock_before(first, LEAD);
     wait_open(first);
 
+    // Frames follow one another with no line overhead, so the records arrive faster than the
+    // table takes them.
+    tb_top.u_mac.rx_wire_pacing = 0;
     for (int dir = M_DL; dir <= M_UL; dir++) begin
       tb_top.u_env.send_cplane(dir, 0, 0, slot, 0, 1, 1, 100, 10, dir == M_DL ? DL_BEAM : UL_BEAM);
       for (int k = 0; k < BURST; k++) begin
@@ -233,6 +236,7 @@ module gfh_tb_tests_cov;
       tb_top.u_env.counter(dir == M_DL ? C_DL_REJ_OVERLAP : C_UL_REJ_OVERLAP, overlaps);
       tb_info($sformatf("direction %0d: %0d sections dropped at the full queue, %0d overlapping",
                         dir, drops, overlaps));
+      if (drops == 0) tb_fail($sformatf("direction %0d: the record queue never filled", dir));
       if (drops + overlaps != BURST)
         tb_fail($sformatf("direction %0d: %0d dropped and %0d overlapping of %0d sections", dir,
                           drops, overlaps, BURST));

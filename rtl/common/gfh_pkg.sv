@@ -30,21 +30,33 @@ package gfh_pkg;
   localparam int unsigned NS_W = 24;  // window settings in ns
   localparam int unsigned CYCW_W = 24;  // window settings in cycles
 
-  localparam int unsigned NCARRIER = 2;
+  // LAYOUT SIZES
+  // Layout runs of the largest units take fewer layers, PRBs and beams and narrower counters, so
+  // that each unit places and routes in about an hour. The message header keeps its byte layout.
+`ifdef GFH_LAYOUT_REDUCED
+  localparam int unsigned NLAYER = 2;
+  localparam int unsigned NPRB_MAX = 24;  // a 10 MHz carrier
+  localparam int unsigned NBEAM = 512;
+  localparam int unsigned CNT_W = 12;
+`else
   localparam int unsigned NLAYER = 4;
+  localparam int unsigned NPRB_MAX = 273;
+  localparam int unsigned NBEAM = 1024;
+  localparam int unsigned CNT_W = 32;  // event counters
+`endif
+
+  localparam int unsigned NCARRIER = 2;
   localparam int unsigned NANT = 8;
   localparam int unsigned NSTREAM = NCARRIER * NLAYER;
   localparam int unsigned CAR_W = 1;
-  localparam int unsigned LAYER_W = 2;
+  localparam int unsigned LAYER_W = $clog2(NLAYER);
   localparam int unsigned ANT_W = 3;
-  localparam int unsigned STREAM_W = 3;
+  localparam int unsigned STREAM_W = CAR_W + LAYER_W;
 
-  localparam int unsigned NPRB_MAX = 273;
   localparam int unsigned PRB_W = 9;
   localparam int unsigned NPRB_W = 9;  // PRB count 1..273
   localparam int unsigned SC_PER_PRB = 12;
-  localparam int unsigned NBEAM = 1024;
-  localparam int unsigned BEAM_W = 10;
+  localparam int unsigned BEAM_W = $clog2(NBEAM);
   localparam int unsigned SECT_ID_W = 12;
   localparam int unsigned MAX_SECT = 64;  // per layer-symbol
   localparam int unsigned SEQ_W = 8;
@@ -80,6 +92,7 @@ package gfh_pkg;
   localparam int unsigned WIRE_EXTRA_BYTES = 24;  // preamble 8, FCS 4, gap 12
   localparam int unsigned MAX_FRAME_BYTES = 9022;  // 9,000 MTU, tag, header
   localparam int unsigned FRAME_LEN_W = 14;
+  localparam int unsigned SHAPER_FRAC_W = 24;  // fraction bits of shaper tokens and rate
   localparam logic [3:0] MSG_VERSION = 4'h1;
 
   typedef enum logic [3:0] {
@@ -93,7 +106,7 @@ package gfh_pkg;
   typedef struct packed {
     logic [3:0] version;  // byte 0 high
     logic [3:0] msg_type;  // byte 0 low
-    logic [4:0] stream_rsvd;  // byte 1
+    logic [7-CAR_W-LAYER_W:0] stream_rsvd;  // byte 1
     logic [CAR_W-1:0] carrier;
     logic [LAYER_W-1:0] layer;
     logic [SEQ_W-1:0] seq_id;  // byte 2
@@ -108,7 +121,7 @@ package gfh_pkg;
     logic [15:0] num_prb;  // bytes 10-11
     logic [7:0] width;  // byte 12
     logic [7:0] rsvd;  // byte 13
-    logic [5:0] beam_rsvd;  // bytes 14-15
+    logic [15-BEAM_W:0] beam_rsvd;  // bytes 14-15
     logic [BEAM_W-1:0] beam_id;
   } msg_hdr_t;
 
@@ -458,7 +471,7 @@ package gfh_pkg;
   localparam int unsigned WS_RD_LAT = 3;  // weight store row
   localparam int unsigned CAPBUF_RD_LAT = 2;  // capture buffer word, from the accepted request
   localparam int unsigned CMAC_LAT = 5;  // multiply-accumulate cell, operands to partial sum
-  localparam int unsigned BF_LAT = 9;  // beamformer, i_valid to o_valid
+  localparam int unsigned BF_LAT = NLAYER + CMAC_LAT;  // beamformer, i_valid to o_valid
   localparam int unsigned COMB_LAT = 10;  // combiner, second beat to o_valid
   localparam int unsigned COMP_LAT = 4;  // compressor, i_last to first word
   localparam int unsigned PLAYOUT_BOUNDARY_LAT = 5;  // play-out start time to DL weight boundary

@@ -1,4 +1,4 @@
-// Bank of saturating 32-bit event counters with a clear and a read port.
+// Bank of saturating event counters with a clear and a read port.
 module gfh_counters
   import gfh_pkg::*;
 #(
@@ -24,22 +24,22 @@ module gfh_counters
 
   // COUNTERS
   // A clear that meets an increment keeps the increment.
-  logic [NCNT-1:0][31:0] count_r;
+  logic [NCNT-1:0][CNT_W-1:0] count_r;
 
   for (genvar i = 0; i < NCNT; i++) begin : g_count
-    logic [32:0] sum;
+    logic [CNT_W:0] sum;
 
-    assign sum = {1'b0, count_r[i]} + 33'(inc_r[i]);
+    assign sum = {1'b0, count_r[i]} + (CNT_W + 1)'(inc_r[i]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) count_r[i] <= '0;
-      else if (i_clear && (i_clear_idx == IDX_W'(i))) count_r[i] <= 32'(inc_r[i]);
-      else count_r[i] <= sum[32] ? '1 : sum[31:0];
+      else if (i_clear && (i_clear_idx == IDX_W'(i))) count_r[i] <= CNT_W'(inc_r[i]);
+      else count_r[i] <= sum[CNT_W] ? '1 : sum[CNT_W-1:0];
     end
   end
 
   // READ
-  assign o_rd_data = count_r[i_rd_idx];
+  assign o_rd_data = 32'(count_r[i_rd_idx]);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

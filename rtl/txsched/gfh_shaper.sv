@@ -2,7 +2,7 @@
 module gfh_shaper
   import gfh_pkg::*;
 #(
-    localparam int unsigned FRAC_W = 24,
+    localparam int unsigned FRAC_W = SHAPER_FRAC_W,
     localparam int unsigned INFLIGHT_W = FRAME_LEN_W + 1,
     localparam int unsigned AVAIL_W = 20
 ) (

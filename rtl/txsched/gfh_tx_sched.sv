@@ -170,6 +170,7 @@ module gfh_tx_sched
   end
 
   gfh_edf_min #(
+      .N     (NSTREAM),
       .KEY_W (KEY_W),
       .DATA_W(GEN_W)
   ) u_edf_min (
@@ -495,24 +496,26 @@ module gfh_tx_sched
   // Departures of every interval of n cycles stay within rate x (n - 1) + bucket. A bucket of
   // the set rate and depth, full after reset and after a change of the setting, pays for each
   // departed beat and never runs dry.
-  localparam int unsigned BURST_W = 16 + 24 + 2;
-  localparam int unsigned BURST_SHIFT = 24 + 3;
+  localparam int unsigned BURST_BUCKET_W = $bits(i_cfg.bucket_bytes);
+  localparam int unsigned BURST_INC_W = $bits(i_cfg.shaper_inc);
+  localparam int unsigned BURST_W = BURST_BUCKET_W + SHAPER_FRAC_W + 2;
+  localparam int unsigned BURST_SHIFT = SHAPER_FRAC_W + 3;  // 8 bytes per beat
 
   typedef logic signed [BURST_W-1:0] burst_t;
   typedef logic signed [BURST_W+7:0] margin_t;
 
-  burst_t      burst_depth;
-  burst_t      burst_fill;
-  burst_t      burst_room_r;
-  logic [27:0] burst_inc_r;
-  logic [15:0] burst_bucket_r;
-  logic [ 1:0] burst_departed_r;
-  logic [ 2:0] burst_settle_r;  // cycles since the setting changed, saturating
-  margin_t     margin;
-  margin_t     margin_need;
-  logic signed [AVAIL_W-1:0] avail_seen_r;
+  burst_t                           burst_depth;
+  burst_t                           burst_fill;
+  burst_t                           burst_room_r;
+  logic        [   BURST_INC_W-1:0] burst_inc_r;
+  logic        [BURST_BUCKET_W-1:0] burst_bucket_r;
+  logic        [               1:0] burst_departed_r;
+  logic        [               2:0] burst_settle_r;  // cycles since the setting changed, saturating
+  margin_t                          margin;
+  margin_t                          margin_need;
+  logic signed [       AVAIL_W-1:0] avail_seen_r;
 
-  assign burst_depth = burst_t'({i_cfg.bucket_bytes, 24'd0});
+  assign burst_depth = burst_t'({i_cfg.bucket_bytes, SHAPER_FRAC_W'(0)});
   assign burst_fill  = burst_room_r + burst_t'(i_cfg.shaper_inc);
 
   always_ff @(posedge i_clk) begin
