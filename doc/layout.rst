@@ -1,11 +1,11 @@
 Layout
 ======
 
-We place and route every unit of the synthesis runs on its own with the stock OpenROAD flow scripts
-for ASAP7, from the RTL to a routed and filled block. The whole design is about 1,040,000 cells, far
-past what the flow routes in a working day, so the top level is not laid out. The paths between
-units are timed by ``make sta-top`` on the synthesized netlists (see the synthesis note). ``make pnr``
-runs outside CI and needs ``FLOW_HOME`` to point to the flow directory.
+We place and route every unit of the synthesis runs on its own with the stock OpenROAD flow
+scripts for ASAP7, from the RTL to a routed and filled block. The whole design is about 1,040,000
+cells, far past what the flow routes in a working day, so the top level is not laid out. The paths
+between units are timed by ``make sta-top`` on the synthesized netlists (see the synthesis note).
+``make pnr`` runs outside CI and needs ``FLOW_HOME`` to point to the flow directory.
 
 Flow
 ----
@@ -17,12 +17,14 @@ lock files ``/tmp/gfh_pnr_slot1`` and ``/tmp/gfh_pnr_slot2``, so that other layo
 machine share the limit.
 
 - Units of up to 40,000 cells are laid out at full size.
-- Units past 40,000 cells are laid out at the reduced sizes of the package, which ``GFH_LAYOUT_REDUCED``
-  selects. ``GFH_REDUCED_UNITS`` in ``syn/config.mk`` lists them, and only layout runs
-  (``GFH_LAYOUT=1``) get the define, so ``make synth`` still synthesizes the full size.
+- Units past 40,000 cells are laid out at the reduced sizes of the package, which
+  ``GFH_LAYOUT_REDUCED`` selects. ``GFH_REDUCED_UNITS`` in ``syn/config.mk`` lists them, and only
+  layout runs (``GFH_LAYOUT=1``) get the define, so ``make synth`` still synthesizes the full size.
 - After the flow, ``syn/pnr_check.tcl`` reads the final design, its extracted parasitics and the
-  flow's logs and metrics, and writes one line per unit to ``build/pnr/summary.txt``. The check fails
-  on a missing log, report or figure. ``make pnr`` fails if any unit misses a target.
+  flow's logs and metrics, and writes one line per unit to ``build/pnr/summary.txt``. The check
+  fails on a missing log, report or figure. ``make pnr`` fails if any unit misses a target.
+- A unit whose flow stops is listed as failed and starts again at the next ``make pnr``. A unit
+  that finished is not laid out again until the RTL, ``syn/config.mk`` or the SDC changes.
 
 A unit passes when all of the following hold:
 
@@ -30,8 +32,8 @@ A unit passes when all of the following hold:
 - the detailed router reports no violation,
 - setup slack at the slow corner (WC) and hold slack at the fast corner (BC) are not negative after
   extraction of the routed design, for every clock,
-- every port except a clock has both a minimum and a maximum delay in the constraints written by every
-  stage of the flow, from synthesis to the final design.
+- every port except a clock has both a minimum and a maximum delay in the constraints written by
+  every stage of the flow, from synthesis to the final design.
 
 Settings
 --------
@@ -58,12 +60,12 @@ Every unit takes the same settings.
      - 100
      - every failing endpoint is repaired, not only the worst
    * - routing layers, macro halo
-     - flow and project defaults (M2 to M7, 2 µm)
-     -
+     - M2 to M7, 2 µm
+     - the platform's layers, and the halo of the synthesis configuration
 
 The constraint file is the one of the synthesis runs, with no change for layout. Resets keep their
-ideal driver at the port, and the flow buffers them like any other high-fanout net. The check reports
-the setup and hold slack of the paths from every reset port apart, in ``pnr_timing.txt``.
+ideal driver at the port, and the flow buffers them like any other high-fanout net. The check
+reports the setup and hold slack of the paths from every reset port apart, in ``pnr_timing.txt``.
 
 Reduced sizes
 -------------
@@ -227,12 +229,24 @@ runs were made on commit 7ee049e.
      - 783.0
      - 40.5
 
-Detailed routing takes most of the run time and sets the memory peak (40 of 53 minutes for the time
-base, 92 of 124 for the decompressor). The router starts from 867 and 3,426 violations, most of them on
-M2, and clears them after six and seven iterations.
+Detailed routing takes most of the run time and sets the memory peak (40 of 53 minutes for the
+time base, 92 of 124 for the decompressor). The router starts from 867 and 3,426 violations, most of
+them on M2, and clears them after six and seven iterations.
 
 The minimum input delay of 30 ps is counted from the clock port, while the flops see the insertion
-delay of the clock tree. Hold repair after clock-tree synthesis therefore buffers the paths from input
-ports that reach a flop with little logic, 1,026 buffers (683 endpoints) in the decompressor and 6 in
-the time base. We keep the constraint as it is because the driving unit sees the same tree delay on
-its own clock, so these buffers overstate what the linked design would need.
+delay of the clock tree. Hold repair after clock-tree synthesis therefore buffers the paths from
+input ports that reach a flop with little logic, 1,026 buffers (683 endpoints) in the decompressor
+and 6 in the time base. We keep the constraint as it is because the driving unit sees the same tree
+delay on its own clock, so these buffers overstate what the linked design would need.
+
+What was run
+------------
+
+- ``gfh_time_base`` and ``gfh_bfp_decomp`` were laid out with the flow command of ``make pnr``,
+  started by hand, and checked with ``syn/pnr_check.tcl``.
+- ``make pnr`` on commit 4915ffc for ``gfh_playout``, ``gfh_ingress``, ``gfh_egress`` and
+  ``gfh_tx_sched`` had not finished when this note was last updated. Their rows are missing from
+  the table until it does.
+- None of the reduced units has a finished layout in this note yet.
+- The top level is not laid out, and the synthesized netlist has not been simulated from the layout
+  runs.

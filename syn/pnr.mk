@@ -9,8 +9,9 @@ PNR_SLOTS ?= /tmp/gfh_pnr_slot1 /tmp/gfh_pnr_slot2
 
 # The flow's own makefile must run serially, because some of its outputs are side effects of
 # another target.
-pnr_flow = $(MAKE) -j 1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-	GFH_UNIT=$(1) GFH_LAYOUT=1 WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES)
+pnr_flow = $(MAKE) -j 1 --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(abspath syn/config.mk) GFH_UNIT=$(1) GFH_LAYOUT=1 WORK_HOME=$(PNR_DIR)/$(1) \
+	NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr
 pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/flow.done $(PNR_DIR)/$(unit)/pnr.txt)

@@ -198,7 +198,8 @@ puts $details "max capacitance violations [sta::max_capacitance_violation_count]
 close $details
 
 # SUMMARY LINE
-set pass [expr { $drc == 0 && $unrouted == 0 && $undelayed == 0 && $setup_wc >= 0 && $hold_bc >= 0 }]
+set pass [expr { $drc == 0 && $unrouted == 0 && $undelayed == 0 && $setup_wc >= 0 \
+  && $hold_bc >= 0 }]
 set line [format "%-20s %s cells %d macros %d area_um2 %.0f util_pct %.1f wns_wc_ps %.1f\
   tns_wc_ps %.1f hold_bc_ps %.1f drc %d unrouted %d undelayed_ports %d run_min %.0f peak_gb %.1f" \
   $unit [expr { $pass ? "PASS" : "FAIL" }] $cells $macros $area [expr { 100 * $utilization }] \
