@@ -248,5 +248,4 @@ What was run
   ``gfh_tx_sched`` had not finished when this note was last updated. Their rows are missing from
   the table until it does.
 - None of the reduced units has a finished layout in this note yet.
-- The top level is not laid out, and the synthesized netlist has not been simulated from the layout
-  runs.
+- The top level is not laid out. Gate-level simulation is not part of ``make pnr``.
