@@ -70,7 +70,7 @@ state as in ``make test``.
      - Core cycles
      - Processor time
    * - ``dl_basic``, seed 11
-     - the five units above, from ``make synth``
+     - the five units above, netlists of commit ab65dc8
      - fails, carrier 0 symbol 28000 beat 6 RE 0 differs from the model
      - 74,600 to the failure
      - 15.0 s
@@ -80,10 +80,10 @@ state as in ``make test``.
      - 157,900
      - 60.3 s
    * - ``dl_basic``, seed 11
-     - the same, with the decompressor synthesized again from the corrected line below
+     - the same, with ``gfh_ingress`` and ``gfh_bfp_decomp`` synthesized again after the fix below
      - passes
      - 116,093
-     - 35.5 s
+     - 59.3 s
 
 The build of the five netlists took 10 min 25 s with a peak of 2.1 GB, against about 4 minutes for the
 RTL build. The passing ``dl_basic`` ran at about 3,300 core cycles per processor second, a seventh of
@@ -96,10 +96,8 @@ the select is out of range. Verilator wraps it modulo the vector width, which is
 intends. Icarus, slang and Yosys follow the standard and give X there, and the netlist writes zero
 bytes into those lanes whenever the write pointer is not a multiple of 8. A trace of the decompressor
 ports in the RTL and gate-level runs shows the same input bytes and differs from the first output
-word on. Casting the difference to 3 bits (``8*3'(3'(k)-wr_ptr_r[2:0])``) fixes it, and with that line
-alone changed and the decompressor synthesized again, ``dl_basic`` passes. The change is not in the
-RTL yet, so ``make gate`` fails on ``dl_basic`` until the line is fixed and ``make synth`` is run again.
-A search of ``rtl/`` found no other part select whose index subtracts a signal.
+word on. The RTL now casts the difference to 3 bits (``8*3'(3'(k)-wr_ptr_r[2:0])``), and with the decompressor
+and ingress synthesized again ``dl_basic`` passes on the netlists. A search of ``rtl/`` found no other part select whose index subtracts a signal.
 
 X check
 -------
@@ -128,19 +126,25 @@ edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
    * - ``o_irq``
      - known
    * - ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``
-     - X in every checked cycle
+     - known
 
-The check fails. The two MAC TX outputs stay X because the reset handshake of the egress crossing FIFO
-(``gfh_async_fifo``) never leaves X. Its request, wait and pending flags and the two acknowledge flops
-are not reset. In reset they take their next state from their own value and from the other domain's
-flags, so from X they stay X. The handshake is meant to settle from any state of real flops, but X
-simulation cannot show it, and the rule that control state is reset is not met. A separate Icarus run
-of the egress netlist alone shows these flags still X 40 MAC cycles after reset. The ingress crossing
-FIFO is the same module, although no core output showed X within the 256 cycles. A fix must give these flags
-a known value in reset without breaking the reset of one domain alone, and none has been tried.
+The first run failed. The two MAC TX outputs stayed X because the reset handshake of the egress
+crossing FIFO (``gfh_async_fifo``) never left X. Its request, wait and pending flags were not reset,
+so that the handshake runs during the reset of one domain, and in reset they take their next state
+from their own value and from the other domain's flags. The FIFO now loads each side's flags with
+their in-reset state (flag up, no wait) after 16 cycles of that side's reset. Every reachable state
+has left the wait for an old echo by then, so nothing changes in operation, and the echo flops follow
+from the known flags within a few cycles. With ``gfh_ingress``, ``gfh_bfp_decomp`` and ``gfh_egress``
+synthesized again, every control output is known after reset and the check passes.
 
-The Icarus build took 5 min 29 s with a peak of 11.1 GB, and the run took 4 min 51 s with 3.8 GB, on a
-shared machine with a load of about 18 on 8 cores.
+The Icarus build took 5 min 29 s with a peak of 11.1 GB, and the passing run took 4 min 19 s with
+3.8 GB, on a shared machine with a load of about 18 on 8 cores.
+
+The netlists of ``gfh_ingress``, ``gfh_bfp_decomp`` and ``gfh_egress`` in the passing runs come from
+the RTL of commit 807789f. The other units are the netlists of commit ab65dc8. Their RTL has changed
+since then only for the reduced layout sizes (widths and bounds derived from the package) and in
+assertions. Those netlists were not synthesized again, and their equivalence with the present RTL
+was not checked.
 
 Not run
 -------
