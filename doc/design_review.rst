@@ -180,3 +180,27 @@ shows that the behaviour holds.
        16 × 8 partial multiply, still 49.3 ps and 24.4 ps short after two attempts (a known issue).
        The unit netlists are linked under the top level and the paths between units are timed.
      - ``make synth``, ``make sta-top`` (no failing path between units)
+   * - The decompressor rotated each input beat with a part select whose index subtracts the write
+       pointer in 32 bits. Simulation wrapped the out-of-range index, and synthesis gave zero bytes
+       in those lanes whenever the write pointer was not a multiple of 8.
+     - high
+     - The index difference is cast to 3 bits, so synthesis and simulation agree.
+     - ``make gate`` (``dl_basic`` on the netlists)
+   * - The crossing FIFOs' reset-handshake flags were not reset, so a netlist started from X kept
+       ``o_mac_tx_tvalid`` and ``o_mac_tx_tlast`` unknown after reset.
+     - high
+     - Each side loads its flags with their in-reset state after 16 cycles of its own reset, a state
+       that every reachable state has reached by then.
+     - ``make gate`` (X check), the reset tests
+   * - After a backward time step the model kept the uplink section table at the slot capture was
+       last in, and the block moved it with the time base. The specification did not say which.
+     - medium
+     - The specification takes the time base's slot. The model follows, and the range-reject tests
+       sweep a carrier change and a step around a section's two checks.
+     - ``dl_range_race``, ``ul_range_race``
+   * - The MAC model sent and took frames back to back, without the 24 bytes of preamble, FCS and
+       gap of each frame, so uplink completions were measured short.
+     - medium
+     - The model spaces frames as a 25GbE line does in both directions. Three tests keep the
+       back-to-back stress.
+     - ``full_load``, ``ul_small_frames``, the ``_no_gap`` tests
