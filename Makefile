@@ -23,9 +23,12 @@ UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 all: lint elab test
 
 # LINT
+# The full size and the reduced sizes of the layout runs
 lint:
 	$(VERILATOR) --lint-only -Wall -F $(RTL_F) rtl/lint.vlt --top-module $(TOP)
 	slang -F $(RTL_F) --top $(TOP) -q
+	$(VERILATOR) --lint-only -Wall -DGFH_LAYOUT_REDUCED -F $(RTL_F) rtl/lint.vlt --top-module $(TOP)
+	slang -F $(RTL_F) --top $(TOP) -q -D GFH_LAYOUT_REDUCED
 
 # ELABORATION CHECKS
 elab:
