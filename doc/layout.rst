@@ -245,7 +245,9 @@ What was run
 - ``gfh_time_base`` and ``gfh_bfp_decomp`` were laid out with the flow command of ``make pnr``,
   started by hand, and checked with ``syn/pnr_check.tcl``.
 - ``make pnr`` on commit 4915ffc for ``gfh_playout``, ``gfh_ingress``, ``gfh_egress`` and
-  ``gfh_tx_sched`` had not finished when this note was last updated. Their rows are missing from
-  the table until it does.
+  ``gfh_tx_sched`` had not finished when this note was last updated, so their rows are missing from
+  the table. ``gfh_ingress`` had passed global routing with no setup or hold violation left, after
+  2,750 hold buffers at clock-tree synthesis and 476 more at global routing, and was in detailed
+  routing. ``gfh_playout`` was in synthesis, and the other two were waiting for a slot.
 - None of the reduced units has a finished layout in this note yet.
 - The top level is not laid out. Gate-level simulation is not part of ``make pnr``.
