@@ -529,8 +529,9 @@ These tests were added for points that the other tests did not reach.
        buffer holds the decompressor back, then the symbol after comes as 273 single-PRB frames
        padded to 60 bytes. All three symbols are exact and nothing is dropped or missing.
 
-The figures below come from ``make coverage`` with ``JOBS=8`` on a clean clone, over 71 runs (the 66
-tests of ``tests.list`` and the 5 unit testbenches). The ``?:`` arms are not held to the target.
+The figures below come from ``make coverage`` in the test command on a clean clone of commit 83f0586,
+over 76 runs (the 71 tests of ``tests.list`` and the 5 unit testbenches). The ``?:`` arms are not held
+to the target.
 
 .. list-table::
    :header-rows: 1
@@ -545,8 +546,8 @@ tests of ``tests.list`` and the 5 unit testbenches). The ``?:`` arms are not hel
      - 52 of 52, 100%
      - 6 of 6
    * - ``common``
-     - 110 of 110, 100%
-     - 40 of 40, 100%
+     - 126 of 126, 100%
+     - 48 of 48, 100%
      - 4 of 4
    * - ``csr``
      - 483 of 483, 100%
@@ -561,7 +562,7 @@ tests of ``tests.list`` and the 5 unit testbenches). The ``?:`` arms are not hel
      - 212 of 215, 98.6%
      - 54 of 54
    * - ``jb``
-     - 307 of 311, 98.7%
+     - 310 of 314, 98.7%
      - 128 of 131, 97.7%
      - 10 of 10
    * - ``playout``
@@ -569,8 +570,8 @@ tests of ``tests.list`` and the 5 unit testbenches). The ``?:`` arms are not hel
      - 157 of 157, 100%
      - 36 of 38
    * - ``sect``
-     - 321 of 321, 100%
-     - 108 of 108, 100%
+     - 322 of 322, 100%
+     - 109 of 109, 100%
      - 30 of 30
    * - ``time``
      - 79 of 79, 100%
@@ -589,33 +590,35 @@ tests of ``tests.list`` and the 5 unit testbenches). The ``?:`` arms are not hel
      - 111 of 111, 100%
      - 14 of 14
    * - total
-     - 3,479 of 3,486, 99.8%
-     - 1,348 of 1,354, 99.6%
+     - 3,499 of 3,506, 99.8%
+     - 1,357 of 1,363, 99.6%
      - 248 of 254, 97.6%
 
-The 26 exclusions remove 29 points, each with its reason in ``dv/coverage_waivers.txt``:
+The 25 exclusions remove 28 points, each with its reason in ``dv/coverage_waivers.txt``:
 
 - 8 points of the constant functions of ``gfh_const_mult``, which run only at elaboration;
 - 8 ``default`` items of state and mode cases whose registers are reset and only take listed values;
 - 6 ``if`` arms that end in ``return``, which Verilator 5.052 never counts;
 - 4 arms of assertion-only code and of a guard that an assertion rules out;
-- 3 arms that the design cannot reach (lock lost while play-out waits, the capture PRB counter at
-  its top value, and the range reject of the section table).
+- 2 arms that the design cannot reach (lock lost while play-out waits, and the capture PRB counter
+  at its top value).
 
-``dl_range_race`` has since reached the range reject, so that exclusion and the one of
-``c_count_dl_rej_range`` are gone.
-
-Of the 161 cover points, 158 were hit and 3 were excluded (``c_count_dl_rej_range`` and
+The range reject of the section table was excluded as well until ``dl_range_race`` reached it. In
+the first run of the test command, on commit 7ee049e, 158 of the 161 cover points were hit and 3 were excluded (``c_count_dl_rej_range`` and
 ``c_count_ul_rej_range``, then thought unreachable, and ``c_tx_queue_full``). That run took 20.7
 minutes, 8.0 to build and 12.6 to run, and its simulations used 21 minutes of CPU time.
 
 A later run of 75 tests with ``JOBS=3``, after the range race tests and the line spacing of the MAC
-model came in, took 27.2 minutes (7.7 to build, with the unit testbenches beside the top level) and
-35.7 minutes of CPU time. It failed. Lines and branches stayed at 99.8% (3,483 of 3,490) and
-99.6% (1,349 of 1,355), but ``ul_range_race`` failed on the design of that time, and
-``cov_cplane_queue_full`` no longer fills the C-plane record queues with frames spaced as on a 25GbE
-line, so ``c_dl_cplane_queue_full``, ``c_ul_cplane_queue_full``, ``c_count_cplane_drop`` and
-``c_count_ul_cplane_drop`` were not hit. Both runs shared an 8-core machine with other work.
+model came in, failed. ``cov_cplane_queue_full`` no longer filled the C-plane record queues with
+frames spaced as on a 25GbE line, so ``c_dl_cplane_queue_full``, ``c_ul_cplane_queue_full``,
+``c_count_cplane_drop`` and ``c_count_ul_cplane_drop`` were not hit. That test now sends its frames
+back to back and fails when no section is dropped.
+
+The run of ``make coverage`` in the test command on a clean clone of commit 83f0586 passed with 76
+tests: 99.8% of lines (3,499 of 3,506) and 99.6% of branches (1,357 of 1,363) after 25 exclusions of
+28 points, and 159 of 161 cover points hit. ``c_count_ul_rej_range`` and ``c_tx_queue_full`` are
+excluded with the reasons in ``dv/coverage_waivers.txt``. Every run above shared an 8-core machine
+with other work.
 
 Formal proofs
 -------------
@@ -766,7 +769,8 @@ M14, M18, M22, M23 and M24) built their testbench in full with one job each, whi
 minutes. Rows now build with two jobs each. A later run with ``JOBS=3``, with the unchanged
 testbenches built side by side, gave the same outcomes in 33.7 minutes and 70.7 minutes of CPU time.
 Its rows took 12 s to 88 s to build from the cache, and 7 rows took 3 to 11 minutes to build in
-full.
+full. The mutant builds now compile at ``-O1``, about three times faster than ``-O2``, and a run
+with ``JOBS=3`` gave the same outcomes in 28.5 minutes and 44.6 minutes of CPU time.
 
 .. list-table::
    :header-rows: 1
