@@ -59,38 +59,42 @@ Test command: `make lint elab test coverage formal mutants`
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the whole design, waivers in `rtl/lint.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the whole design, at full size and at the reduced layout sizes, waivers in `rtl/lint.vlt` |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, the top-level tests of `dv/tb/tests.list`, the register header check, the C model self-check and the numerical target |
-| `make numerics` | the numerical-accuracy target alone |
+| `make coverage` | line, branch and cover-point coverage of every unit and top-level test except the 40-slot run, in an instrumented build of its own, exclusions in `dv/coverage_waivers.txt` |
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes: jitter buffer bitmap, shaper bound, egress sequence IDs |
-| `make coverage` | line, branch and cover-point coverage of every unit and top-level test, outside CI for now |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, outside CI for now |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
+| `make numerics` | the numerical-accuracy target alone |
 | `make full-load` | the 40-slot run of both carriers and directions alone, which `make test` also runs |
 | `make synth` | ASAP7 synthesis and timing of the 15 unit instances with the OpenROAD flow, outside CI, results in `doc/synthesis.rst` |
 | `make sta-top` | timing of the paths between units, on the unit netlists linked under the top level, outside CI |
+| `make pnr` | layout of every unit with the OpenROAD flow, two at a time, outside CI, results in `doc/layout.rst` |
+| `make gate` | one top-level test and the X check from reset on the netlists of `make synth`, outside CI, results in `doc/gate_level.rst` |
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Bitwuzla, eqy, ccache
-and Python 3 with NumPy. `.ci/run`
-installs the Debian packages it needs and runs the test command.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Bitwuzla, eqy, ccache,
+Python 3 with NumPy, the OpenROAD flow scripts with ASAP7 and Icarus Verilog 13. `.ci/run` installs
+the Debian packages it needs and runs the test command.
 
 ## Measured results
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | DL sustained load, both carriers at 273 PRBs, 4 layers, 9-bit BFP, line-rate bursts in random order | zero ingress drops and zero radio-port underruns over 40 slots | 0 drops and 0 underruns over 40 slots, every carrier-symbol bit-exact to the C model | `make test` (`full_load`) |
-| UL completion at full allocation, shaper at 20 Gb/s | every symbol's packets leave within 30 us of its last RE | worst symbol 2.50 us over 560 symbols | `make test` (`full_load`) |
-| UL burst bound over any 2 us | at most rate × interval + bucket (23,000 bytes) | peak 6,232 bytes | `make test` (`full_load`) |
+| UL completion at full allocation, shaper at 20 Gb/s | every symbol's packets leave within 30 us of its last RE | worst symbol 2.54 us over 560 symbols | `make test` (`full_load`) |
+| UL burst bound over any 2 us | at most rate × interval + bucket (23,000 bytes) | peak 6,160 bytes | `make test` (`full_load`) |
 | C model DL error against NumPy, 256-QAM at −12 dBFS | below −65 dB | −86.0 dB at every width 8 to 16 | `make numerics` |
 | C model error against the uncompressed source, width 16 | below −65 dB | −86.0 dB | `make numerics` |
 | Compression and beamforming bit-exact to the C model | bit-exact | bit-exact in every unit and top-level test | `make test` |
-| Full-size simulation rate | at least 40,000 core cycles per second | about 21,000 core cycles per second of processor time, so the 40 slots take about 10 minutes of one core | `make test` (`full_load`) |
+| Full-size simulation rate | at least 40,000 core cycles per second | about 16,700 core cycles per second of processor time (743 s for the 40 slots) on the shared machine | `make test` (`full_load`) |
 | DL at the section limit, 64 sections of 4 or 5 PRBs per stream, one U-plane frame each | zero drops and underruns, bit-exact | 0 drops, 0 underruns, bit-exact over 14 symbols | `make test` (`dl_small_frames`) |
-| UL at the section limit, shaper at 20 Gb/s | within 30 us | worst 14.46 us, burst peak 6,152 of 23,000 bytes | `make test` (`ul_small_frames`) |
+| UL at the section limit, shaper at 20 Gb/s | within 30 us | worst 17.88 us, burst peak 5,422 of 23,000 bytes | `make test` (`ul_small_frames`) |
 | Longest APB access | stated in the register map | 30 cycles, asserted in every test | `make test` (`csr_access_bound`) |
 
 `make test` starts the full-load run first and runs the other tests beside it, and prints one line per
-target with its figure and verdict.
+target with its figure and verdict. The MAC model spaces frames as a 25GbE line does, with 24 bytes of
+preamble, FCS and gap per frame, in both directions. The burst bound counts frame bytes at the MAC TX
+port, as the shaper does.
 
 ### Proofs, coverage and mutants
 
@@ -98,36 +102,83 @@ target with its figure and verdict.
 |---|---|---|
 | Jitter buffer ring and valid bitmap, 2 PRBs per symbol | proved by k-induction (k = 4 and 8) | `make formal` |
 | Shaper bound, rate and bucket fixed | proved by k-induction (k = 8) | `make formal` |
-| Shaper with the bucket written at run time | bounded, no failure to depth 24 | `make formal` |
+| Shaper grant rule with the bucket and rate written at run time | proved by k-induction (k = 8) | `make formal` |
 | Egress sequence IDs through cuts and resets | proved by k-induction (k = 12) | `make formal` |
-| Line and branch coverage over `rtl/` | 99.8% of lines and 99.6% of branches after 26 listed exclusions, every cover point hit except the full transmit queue and the range rejects, excluded with their reasons | `make coverage` |
-| Mutants | 26 killed, 1 proved equivalent with eqy, 2 waived with their reasons, and M14 caught by `ul_step_discard` only in a run with assertions non-fatal, before the slack assertion was fixed | `make mutants` |
+| Line and branch coverage over `rtl/` | 99.8% of lines (3,499 of 3,506) and 99.6% of branches (1,357 of 1,363) after 25 listed exclusions, 159 of 161 cover points hit and 2 excluded with their reasons | `make coverage` |
+| Mutants | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
 
-The coverage and mutant figures come from runs of those targets on this machine before the last
-changes to the transmit scheduler's assertions. Neither target is in the test command yet, because
-together they need about 76 minutes of CPU time.
+Per-unit coverage, the cover points and every mutant row's outcome are in `doc/test_plan.rst`.
+
+### CI time
+
+The test command was timed on this machine, which was shared with layout runs and other builds
+throughout, so the figures are upper bounds of an idle machine.
+
+| Run | Cores | Wall time | CPU time |
+|---|---|---|---|
+| `.ci/run` on a clean clone of commit 83f0586, empty `HOME` | 6 of 8 (`JOBS=6`), load 7 to 15 | 53.7 min | 116.1 min |
+| whole test command, commit 7ee049e with coverage and mutants added | 8 (`JOBS=8`), load 12 to 24 | 78.5 min | 118.3 min |
+| lint, elab, test and coverage, commit 66e1d53, pinned to 2 cores | 2 (`JOBS=2`) | 48.3 min | 90.0 min |
+| formal and mutants, commit 1bdf9a8, pinned to 2 cores | 2 (`JOBS=2`) | 19.7 min | 37.2 min |
+
+On 2 cores the six targets took 68.0 minutes in two parts on two commits. The 2-core run of commit
+66e1d53 failed in `make coverage`, because that commit's C-plane queue test no longer filled the
+queue, so the part after it was run again on the fixed commit.
+
+### Synthesis, layout and gate level
+
+- `make synth` maps all 15 unit instances (1,037,884 cells) and times them before placement. Every
+  unit meets setup at the slow corner except the beamformer and combiner (see the known issues), and
+  every unit meets hold at the fast corner once the units are linked (`make sta-top`).
+- `make pnr` lays out each unit on its own, units past 40,000 cells at the reduced sizes of
+  `GFH_LAYOUT_REDUCED` (2 layers, 24 PRBs, 512 beams, 12-bit counters). The time base and the
+  decompressor are laid out at full size and pass every check: all nets routed, no router violation,
+  setup slack 762.9 ps and 591.4 ps at the slow corner and hold slack 25.5 ps and 32.1 ps at the fast
+  corner. The other 13 unit runs had not finished (see the known issues and `doc/layout.rst`).
+- `make gate` runs `dl_basic` in Verilator with five units as netlists and passes, and the X check
+  of the whole netlist in Icarus passes: every control output is known after a reset from X. Both
+  failed at first and found two RTL faults, now fixed (`doc/gate_level.rst`).
 
 ## Known issues
 
+- The 30-minute aim for CI on 8 cores is missed on this shared machine: the whole test command took
+  53.7 minutes on 6 cores and 78.5 minutes on 8 cores, with CPU times of 116 and 118 minutes (see
+  "CI time"). The mutants now build at -O1 and the coverage build runs three builds at a time, which
+  cut the mutant run from 70.7 to 44.6 minutes of processor time.
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
-  budgeted at, so `make test` takes about 10 minutes more than its other tests need.
-- `make coverage` and `make mutants` run outside CI, and layout is not built yet.
-- `make synth` times all 13 units before placement. The beamformer and combiner fail setup at the
-  slow corner by 49.3 ps (2 endpoints) and 24.4 ps (4 endpoints), inside the 16 × 8 partial multiply
-  of `gfh_cmac`, after two attempts. The earlier structure measured −31.7 ps and −15.4 ps in one run
-  and −82.9 ps and −30.8 ps in another. Figures are in `doc/synthesis.rst`.
+  budgeted at, so `make test` takes about 12 minutes of one core more than its other tests need.
+- `make synth` times all 15 unit instances before placement. The beamformer and combiner fail setup at
+  the slow corner by 49.3 ps (2 endpoints) and 24.4 ps (4 endpoints), inside the 16 × 8 partial
+  multiply of `gfh_cmac`, after two attempts. The earlier structure measured −31.7 ps and −15.4 ps in
+  one run and −82.9 ps and −30.8 ps in another. Figures are in `doc/synthesis.rst`.
 - `make sta-top` finds no failing path between units before placement, with ideal clocks. The
   tightest are 133.9 ps of setup (UL section table into the transmit scheduler) and 9.8 ps of hold
-  (beamformer into the play-out FIFO), so hold repair in layout is still expected.
+  (beamformer into the play-out FIFO).
+- Layout is not complete. `gfh_time_base` and `gfh_bfp_decomp` pass. The runs of `gfh_ingress`,
+  `gfh_playout`, `gfh_egress` and `gfh_tx_sched` at full size and of `gfh_weight_store` and `gfh_csr`
+  at the reduced size had not finished, because a unit of 14,000 to 30,000 cells takes 2 to 3 hours
+  on the shared machine. The other seven reduced units were not started. The top level is not laid
+  out.
+- At the reduced layout sizes the UL capture (50,209 cells), both section tables (55,954 and 48,232),
+  the beamformer (63,024) and the combiner (65,667) are still past 40,000 cells. The reduced sizes are
+  checked by lint and elaboration only, not by simulation.
+- The gate-level top-level test runs 5 of the 15 units as netlists (time base, CSR, ingress,
+  decompressor, play-out), because Verilator could not build the whole netlist here. The ingress,
+  decompressor and egress netlists were synthesized again after the two gate-level fixes. The others
+  are from commit ab65dc8 and were not synthesized again after the RTL changes for the reduced sizes.
 - The two RAM wrappers repeat the same macro-shape selection under `GFH_ASAP7_MACROS`, which could
   move into one shared function.
 - At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
   core cycles before the reset was seen, is counted in `TX_FRAMES` although the MAC may not have
   received it whole. Only the counter is affected.
-- Back-to-back uplink frames of 13 beats (104 bytes) or fewer cannot fill the port, because a frame is
-  released only after the MAC has taken the first beat of the frame in front. 60-byte frames reach
-  about 76% of the port. Frames of 4 PRBs or more at 9 bits fill it.
-- The MAC model takes TX frames at 25 Gb/s of frame bytes, without the 24 bytes of preamble, FCS and
-  gap of each frame, so measured uplink completions are shorter than on a real port.
-- `DL_REJ_RANGE` and `UL_REJ_RANGE` count only a section whose carrier configuration changes between
-  the receive checks and the section table, and no test reaches that case.
+- Back-to-back uplink frames of 13 beats (104 bytes) or fewer cannot fill the port when the MAC takes
+  them with no gap, because a frame is released only after the MAC has taken the first beat of the
+  frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
+  fill it.
+- `UL_REJ_RANGE` is reached by no test. A carrier change applies two slots on, so it reaches an
+  uplink section only after a backward time step, and that step also moves the uplink section table
+  below the section's slot. It would take a second, forward step at least 2 us later while the
+  section waits in a full record queue. Its cover point is excluded with that reason.
+  `DL_REJ_RANGE` is reached by `dl_range_race`.
+- The specification does not say whether a section emptied by a time step returns if its slot
+  matches the table again. The model drops it for good, and no test covers the case.
