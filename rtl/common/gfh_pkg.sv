@@ -31,8 +31,8 @@ package gfh_pkg;
   localparam int unsigned CYCW_W = 24;  // window settings in cycles
 
   // LAYOUT SIZES
-  // Layout runs of the largest units take fewer layers, PRBs and beams and narrower counters, so
-  // that each unit places and routes in about an hour. The message header keeps its byte layout.
+  // Layout runs of the largest units take fewer layers, PRBs and beams and narrower counters, to cut
+  // their cell count for place and route. The message header keeps its byte layout.
 `ifdef GFH_LAYOUT_REDUCED
   localparam int unsigned NLAYER = 2;
   localparam int unsigned NPRB_MAX = 24;  // a 10 MHz carrier
