@@ -95,7 +95,8 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT = 100
 
-# Repair overshoots by 10 ps because nothing repairs timing after detailed routing, whose parasitics
-# differ a little from the global-route estimate.
+# Repair overshoots because nothing repairs timing after detailed routing, whose parasitics differ
+# from the global-route estimate. Routing took 15.5 ps of hold slack at the RAM macros of the
+# ingress, whose clock pins sit at the end of long tree nets, so hold keeps 25 ps in hand.
 export SETUP_SLACK_MARGIN = 10
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 25
