@@ -39,9 +39,9 @@ With ``GFH_ASAP7_MACROS`` defined, ``gfh_ram_sp`` and ``gfh_ram_1r1w`` put every
 into ASAP7 fakeram macros and keep smaller ones in flops. Simulation and lint do not define it and use
 the behavioural model. The single-port wrapper tiles onto ``fakeram7_256x256``, ``fakeram_256x128``
 and ``fakeram_256x64``, and the 1R1W wrapper onto the register files ``fakeregfile_128x64``,
-``fakeregfile_64x64`` and ``fakeregfile_32x46``. A generate picks the shape that needs the least
-macro area (LEF outline), and the one with fewer macros on a tie, and places rows by the upper address
-bits and columns across the word. The macros' Liberty gives their timing (218 ps clock to output,
+``fakeregfile_64x64`` and ``fakeregfile_32x46``. Both wrappers call one function of ``gfh_ram_pkg``,
+which picks the shape that needs the least macro area (LEF outline), and the one with fewer macros on a
+tie. A generate then places rows by the upper address bits and columns across the word. The macros' Liberty gives their timing (218 ps clock to output,
 50 ps setup and hold).
 
 A macro output is defined only in the cycle after a read, so the wrapper holds the read word in flops

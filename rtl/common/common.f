@@ -1,4 +1,5 @@
 gfh_pkg.sv
+gfh_ram_pkg.sv
 gfh_ram_sp.sv
 gfh_ram_1r1w.sv
 gfh_sync2.sv

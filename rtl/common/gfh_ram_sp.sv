@@ -17,30 +17,9 @@ module gfh_ram_sp #(
   localparam bit USE_MACROS = (DEPTH * WIDTH > 4096);
 
   // MACRO SHAPES
-  localparam int unsigned NSHAPE = 3;
-  localparam int unsigned SHAPE_DEPTH[NSHAPE] = '{256, 256, 256};
-  localparam int unsigned SHAPE_WIDTH[NSHAPE] = '{256, 128, 64};
-  localparam int unsigned SHAPE_AREA[NSHAPE] = '{2793, 1404, 702};  // square micrometres
-
-  // Take the shape that needs the least macro area, then the one with fewer macros.
-  function automatic int unsigned pick_shape();
-    longint unsigned best_area = 0;
-    int unsigned best_count = 0;
-    int unsigned best = 0;
-    for (int unsigned s = 0; s < NSHAPE; s++) begin
-      int unsigned count;
-      longint unsigned area;
-      count = ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]) *
-          ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]);
-      area = longint'(count) * SHAPE_AREA[s];
-      if (s == 0 || area < best_area || (area == best_area && count < best_count)) begin
-        best_area  = area;
-        best_count = count;
-        best       = s;
-      end
-    end
-    return best;
-  endfunction
+  localparam gfh_ram_pkg::shape_list_t SHAPE_DEPTH = '{256, 256, 256};
+  localparam gfh_ram_pkg::shape_list_t SHAPE_WIDTH = '{256, 128, 64};
+  localparam gfh_ram_pkg::shape_list_t SHAPE_AREA = '{2793, 1404, 702};  // square micrometres
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
@@ -63,7 +42,9 @@ module gfh_ram_sp #(
 `ifdef GFH_ASAP7_MACROS
   // ASAP7 MACROS
   if (USE_MACROS) begin : g_macro
-    localparam int unsigned SHAPE = pick_shape();
+    localparam int unsigned SHAPE = gfh_ram_pkg::pick_shape(
+        DEPTH, WIDTH, SHAPE_DEPTH, SHAPE_WIDTH, SHAPE_AREA
+    );
     localparam int unsigned TILE_DEPTH = SHAPE_DEPTH[SHAPE];
     localparam int unsigned TILE_WIDTH = SHAPE_WIDTH[SHAPE];
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);

@@ -185,8 +185,6 @@ queue, so the part after it was run again on the fixed commit.
 - The test at the table covers the PRB range only. A section queued for a layer that a `CAR_CFG`
   write removes for its slot is not rejected at the table, and no test shows what play-out or the
   uplink then does with it.
-- The two RAM wrappers repeat the same macro-shape selection under `GFH_ASAP7_MACROS`, which could
-  move into one shared function.
 - At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
   core cycles before the reset was seen, is counted in `TX_FRAMES` although the MAC may not have
   received it whole. Only the counter is affected.
