@@ -703,8 +703,10 @@ runs: 99.3% of lines (3,512 of 3,535) and 99.6% of branches (1,359 of 1,365) aft
 28 points, and 160 of 161 cover points hit. ``c_count_ul_rej_range`` is now hit by
 ``ul_range_step``, and ``c_tx_queue_full`` stays excluded with its reason in
 ``dv/coverage_waivers.txt``. The 16 lines of ``bf`` that are not hit are the constant functions of
-``gfh_cmac``, which shape its compressor tree and run only at elaboration. They have no exclusion
-yet, unlike those of ``gfh_const_mult``. The run before, on commit 83f0586 with 76 runs, gave 99.8%
+``gfh_cmac``, which shape its compressor tree and run only at elaboration. They were excluded after
+that run, as those of ``gfh_const_mult`` are. The coverage data of the ``bf`` testbench alone shows
+the 8 exclusions each matching one point that is never hit, and the whole run has not been repeated
+since. The run before, on commit 83f0586 with 76 runs, gave 99.8%
 of lines and 99.6% of branches. Every run above shared an 8-core machine
 with other work.
 

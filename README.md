@@ -173,8 +173,6 @@ queue, so the part after it was run again on the fixed commit.
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
 - The uplink weight store was last synthesized on commit ab65dc8, before the package changes for the
   reduced sizes, and `make sta-top` was last run on netlists of that commit.
-- The constant functions of `gfh_cmac`, which shape its compressor tree at elaboration, have no
-  coverage exclusion yet, so the `bf` unit shows 90.4% of lines in `make coverage`.
 - The gate-level top-level tests run 7 of the 15 units as netlists, because Verilator could not build
   the whole netlist here. The X check used netlists of commit ab65dc8 for the section tables, weight
   stores, beamformer and combiner, so the new multiplier and the range test at the table have not
