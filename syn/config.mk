@@ -57,10 +57,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(patsubst %_WC.lib,%_BC.lib,$(ADDITIONAL_LIBS))
 
 # LAYOUT
-# Every run is laid out with the same settings. A unit past 40,000 cells is laid out at the reduced
-# sizes of the package, and only in layout runs, or in parts at full size: each part on its own,
-# and the rest of the unit (its glue run) with the parts as black boxes, which take the abstract
-# views that the part runs write.
+# Every run is laid out with the same settings, except for the power grid of parts and glue runs
+# (below). A unit past 40,000 cells is laid out at the reduced sizes of the package, and only in
+# layout runs, or in parts at full size: each part on its own, and the rest of the unit (its glue
+# run) with the parts as black boxes, which take the abstract views that the part runs write.
 GFH_REDUCED_UNITS ?= gfh_csr gfh_dl_jb gfh_weight_store gfh_weight_store_ul
 ifeq ($(GFH_LAYOUT),1)
 ifneq ($(filter $(GFH_UNIT),$(GFH_REDUCED_UNITS)),)
@@ -75,6 +75,7 @@ GFH_PARTS_gfh_sect_table_glue = gfh_sect_lane_ul
 GFH_PARTS_gfh_sect_table_dl_glue = gfh_sect_lane_dl
 GFH_PARTS_gfh_ul_capture_glue = gfh_bfp_comp
 GFH_PARTS = $(GFH_PARTS_$(GFH_UNIT))
+GFH_PART_RUNS = $(sort $(foreach glue,$(filter GFH_PARTS_%,$(.VARIABLES)),$($(glue))))
 ifneq ($(GFH_PARTS),)
 export SYNTH_BLACKBOXES = $(foreach part,$(GFH_PARTS),$(call gfh_module,$(part)))
 endif
@@ -88,6 +89,18 @@ export ADDITIONAL_LEFS += $(foreach part,$(GFH_PARTS),\
 export ADDITIONAL_LIBS += $(foreach part,$(GFH_PARTS),\
 	$(call gfh_part_file,$(part),$(call gfh_module,$(part))_WC.lib))
 export ADDITIONAL_GDS += $(foreach part,$(GFH_PARTS),$(call gfh_part_file,$(part),6_final.gds))
+endif
+
+# POWER GRID
+# Whole units take the platform grid, whose top layer M6 carries the supply pins. A part keeps
+# that grid and routes no signal above M6, so its abstract view blocks M1 to M6 only. A glue run
+# adds M7 stripes over the whole core and drops vias from them onto the M6 pins of the parts.
+ifneq ($(filter $(GFH_UNIT),$(GFH_PART_RUNS)),)
+export MAX_ROUTING_LAYER = M6
+endif
+ifneq ($(GFH_PARTS),)
+export PDN_TCL = $(GFH_ROOT)/syn/pdn_glue.tcl
+export GFH_PART_CELLS = $(SYNTH_BLACKBOXES)
 endif
 
 # SETTINGS

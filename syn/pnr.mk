@@ -39,8 +39,9 @@ pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/flow.done $(PNR_DIR)/$(unit)
 
 # ONE UNIT
 # A failed flow leaves no flow.done, so the next run starts the unit again. A glue run waits for
-# its parts and fails without a flow of its own if one of them has no layout.
-$(foreach glue,$(PNR_GLUES),$(eval $(PNR_DIR)/$(glue)/flow.done: \
+# its parts and fails without a flow of its own if one of them has no layout. It is also laid out
+# again when the power grid script of the glue runs changes.
+$(foreach glue,$(PNR_GLUES),$(eval $(PNR_DIR)/$(glue)/flow.done: syn/pdn_glue.tcl \
 	$(foreach part,$(call pnr_parts,$(glue)),$(PNR_DIR)/$(part)/flow.done)))
 
 $(PNR_DIR)/%/flow.done: $(SYNTH_SOURCES)
