@@ -137,6 +137,37 @@ foreach net [$block getNets] {
   }
 }
 
+# SUPPLY
+# Every supply pin of a cell, RAM macro or part must sit on a supply net, and the grid of each net
+# must reach all of them from the supply pins of the run. The grid check raises PSM-0069 on an open
+# and writes each open pin or floating shape to its error file.
+set supply_open 0
+foreach inst [$block getInsts] {
+  foreach iterm [$inst getITerms] {
+    if { [[$iterm getMTerm] getSigType] in {POWER GROUND} && [$iterm getNet] eq "NULL" } {
+      if { $supply_open < 10 } {
+        puts "pnr_check: [$inst getName]/[[$iterm getMTerm] getName] is on no supply net"
+      }
+      incr supply_open
+    }
+  }
+}
+foreach name {VDD VSS} {
+  set net [$block findNet $name]
+  if { $net eq "NULL" || [$net getSigType] ni {POWER GROUND} } {
+    fail "no supply net $name"
+  }
+  set error_file $reports_dir/pnr_supply_$name.rpt
+  file delete $error_file
+  if { [catch { check_power_grid -net $name -error_file $error_file } message] } {
+    if { $message ne "PSM-0069" } {
+      fail "power grid check of $name stopped: $message"
+    }
+    set opens [regexp -all -line {^violation type: Unconnected} [read_text $error_file]]
+    incr supply_open [expr { max($opens, 1) }]
+  }
+}
+
 # TIMING
 read_spef $results_dir/6_final.spef
 set_propagated_clock [all_clocks]
@@ -198,12 +229,13 @@ puts $details "max capacitance violations [sta::max_capacitance_violation_count]
 close $details
 
 # SUMMARY LINE
-set pass [expr { $drc == 0 && $unrouted == 0 && $undelayed == 0 && $setup_wc >= 0 \
-  && $hold_bc >= 0 }]
+set pass [expr { $drc == 0 && $unrouted == 0 && $supply_open == 0 && $undelayed == 0 \
+  && $setup_wc >= 0 && $hold_bc >= 0 }]
 set line [format "%-20s %s cells %d macros %d area_um2 %.0f util_pct %.1f wns_wc_ps %.1f\
-  tns_wc_ps %.1f hold_bc_ps %.1f drc %d unrouted %d undelayed_ports %d run_min %.0f peak_gb %.1f" \
+  tns_wc_ps %.1f hold_bc_ps %.1f drc %d unrouted %d supply_open %d undelayed_ports %d run_min %.0f\
+  peak_gb %.1f" \
   $unit [expr { $pass ? "PASS" : "FAIL" }] $cells $macros $area [expr { 100 * $utilization }] \
-  $setup_wc $tns_wc $hold_bc $drc $unrouted $undelayed [expr { $seconds / 60 }] \
+  $setup_wc $tns_wc $hold_bc $drc $unrouted $supply_open $undelayed [expr { $seconds / 60 }] \
   [expr { $peak_kb / 1048576.0 }]]
 set summary [open $reports_dir/pnr_check.txt w]
 puts $summary $line
