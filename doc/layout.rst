@@ -26,12 +26,17 @@ machine share the limit.
   flow's logs and metrics, and writes one line per unit to ``build/pnr/summary.txt``. The check
   fails on a missing log, report or figure. ``make pnr`` fails if any unit misses a target.
 - A unit whose flow stops is listed as failed and starts again at the next ``make pnr``. A unit
-  that finished is not laid out again until the RTL, ``syn/config.mk`` or the SDC changes.
+  that finished is not laid out again until the RTL, ``syn/config.mk`` or the SDC changes, or for a
+  glue run the power grid script ``syn/pdn_glue.tcl``. A change of ``syn/pnr_check.tcl`` repeats the
+  check alone.
 
 A unit passes when all of the following hold:
 
 - every signal net has a routed wire,
 - the detailed router reports no violation,
+- every supply pin of a cell, RAM macro or part sits on ``VDD`` or ``VSS``, and the grid of each net
+  reaches all of them from the supply pins of the run (``check_power_grid`` of OpenROAD on the final
+  design, which also fails on a floating piece of the grid),
 - setup slack at the slow corner (WC) and hold slack at the fast corner (BC) are not negative after
   extraction of the routed design, for every clock,
 - every port except a clock has both a minimum and a maximum delay in the constraints written by
@@ -40,7 +45,8 @@ A unit passes when all of the following hold:
 Settings
 --------
 
-Every unit takes the same settings.
+Every run takes the same settings, except that parts route no signal above M6 and glue runs add M7
+to the power grid (see "Units laid out in parts").
 
 .. list-table::
    :header-rows: 1
@@ -62,8 +68,12 @@ Every unit takes the same settings.
      - 100
      - every failing endpoint is repaired, not only the worst
    * - routing layers, macro halo
-     - M2 to M7, 2 µm
+     - M2 to M7 (M2 to M6 in a part), 2 µm
      - the platform's layers, and the halo of the synthesis configuration
+   * - power grid
+     - the platform's (M1 and M2 rails, M5 and M6 stripes, supply pins on M6, RAM macros connected
+       from M4 to M5), with M7 stripes added in glue runs
+     - the M7 stripes of a glue run reach the supply pins of its parts on M6
 
 The constraint file is the one of the synthesis runs, with no change for layout. Resets keep their
 ideal driver at the port, and the flow buffers them like any other high-fanout net. The check
@@ -185,6 +195,14 @@ laid out on its own. The glue run of the unit lays out the rest of it with the p
   then stay on the power grid of an ordinary unit.
 - The constraint file is the same. A part constrains its own ports like any unit, and in the glue
   run the pins of the parts are internal pins.
+- A part keeps the platform's power grid, so its supply pins are its M6 stripes, and it routes no
+  signal above M6. Its abstract view then blocks M1 to M6 and leaves M7 free. A glue run takes
+  ``syn/pdn_glue.tcl``, the platform grid with M7 stripes added (pairs of 0.288 µm at a pitch of
+  10.8 µm, connected to M6) and a macro grid for the parts that places vias from these stripes onto
+  the M6 pins of each part. The RAM macros of a glue run keep the platform's M4 to M5 connection,
+  and the whole units keep the platform grid unchanged.
+- The platform's own grid for hierarchical blocks stops at M5 and leaves M6 to the parent. We keep M6 for the
+  signals of the parts instead, because the parts are the largest runs and carry the wide datapaths.
 
 The cells are counted as in the table above, from the flow's synthesis step at full size. A glue
 run counts one cell for each black box.
@@ -272,10 +290,69 @@ For the parts and glue runs, the following was run.
   and of the parts has a minimum and a maximum delay, and the paths through the black boxes are
   timed. Before placement the UL section table glue misses setup by 187 ps at the list inputs of
   its lanes, on unbuffered nets that fan out to all eight lanes. The other four meet setup and hold.
-- The supply of the parts in a glue run was not checked. The glue run uses the platform's power
-  grid, which connects macro supply pins on M4 and M5, while the grid of a part brings its supply
-  to pins on M6, so the supply pins of the parts may stay open in the glue layout. ``make pnr``
-  checks signal nets only, and the flow's own supply check is disabled.
+- The power grid of parts and glue runs was tried on a small design outside the repository, with
+  the flow commands that ``make pnr`` runs, the settings of ``syn/config.mk`` and the grid above,
+  on two cores. A part of 947 cells with one ``fakeregfile_32x46`` macro was laid out and its
+  abstract views written, and a glue run placed two instances of it beside another register-file
+  macro. Both were routed and checked with ``syn/pnr_check.tcl``, and the table below gives the
+  figures of that check. The part run also shows the check passing on the platform grid with a RAM
+  macro, the grid of a whole unit.
+- With the platform's grid in the glue run, the flow stops at its power grid step, because the macro
+  grid of the parts finds nothing to connect on M4 and M5 (PDN-0233). ``make pnr`` lists such a run
+  as failed.
+- To see the check itself fail on open part supplies, we removed the 32 vias from the M7 stripes
+  onto the part pins in a copy of the final glue design. The check then lists the VDD and VSS pins
+  of both parts as open and their 16 M6 pin stripes as floating, 20 supply opens in all, and fails.
+- No part or glue run of the block has been laid out with this grid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial run
+     - Power grid
+     - Cells
+     - Macros
+     - Router violations
+     - WNS WC
+     - Worst hold BC
+     - Supply opens
+     - Check
+   * - part
+     - platform
+     - 947
+     - 1
+     - 0
+     - 493.4
+     - 24.0
+     - 0
+     - PASS
+   * - glue
+     - ``syn/pdn_glue.tcl``
+     - 991
+     - 3
+     - 0
+     - 373.0
+     - 30.3
+     - 0
+     - PASS
+   * - glue, copy without the vias onto the parts
+     - ``syn/pdn_glue.tcl``
+     - 991
+     - 3
+     - 0
+     - 373.0
+     - 30.3
+     - 20
+     - FAIL
+   * - glue
+     - platform
+     - no layout
+     -
+     -
+     -
+     -
+     -
+     - flow stopped at the power grid
 
 Results
 -------
@@ -396,4 +473,6 @@ What was run
   which left too little memory for the CI run, so the scheduler was stopped 30 minutes into detailed
   routing and the other six units were not started.
 - No part or glue run of the five units laid out in parts has been started.
+- The rows of the results table were checked before ``syn/pnr_check.tcl`` checked the supply, so
+  their supply connectivity has not been checked.
 - The top level is not laid out. Gate-level simulation is not part of ``make pnr``.
