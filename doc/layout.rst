@@ -60,10 +60,14 @@ to the power grid (see "Units laid out in parts").
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - density follows the size of each unit
-   * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
+   * - ``SETUP_SLACK_MARGIN``
      - 10 ps
      - nothing repairs timing after detailed routing, whose parasitics differ from the global-route
        estimate
+   * - ``HOLD_SLACK_MARGIN``
+     - 25 ps
+     - detailed routing took 15.5 ps of hold slack at the RAM macros of the ingress in its first
+       run, where a 10 ps margin left it 5.6 ps short
    * - ``TNS_END_PERCENT``
      - 100
      - every failing endpoint is repaired, not only the worst
