@@ -816,8 +816,8 @@ per row, applies the fault at its line, or at its only match if lines have moved
 test, ``JOBS`` rows at a time. A failing check, an assertion or the cycle watchdog kills a mutant. The
 target fails when a testbench does not build on the unchanged RTL, on a fault that does not build
 or whose old text is gone, on a test that fails on the unchanged RTL, on a row left without a
-result, on a wall-clock time-out (four times the test's unchanged run time plus 2 minutes), on a
-survivor that is neither proved equivalent nor waived, and when more than two rows of the table are
+result, on a time-out (four times the test's unchanged run time plus 2 minutes, counted in processor
+time), on a survivor that is neither proved equivalent nor waived, and when more than two rows of the table are
 waived. Each row builds in its own folder with relative paths and ``--output-groups 0``, so ccache
 usually recompiles only the one or two C++ files that change. The unchanged testbenches build side by
 side, because a unit build keeps few cores busy. Row ids given after ``--`` run only those rows and

@@ -14,9 +14,11 @@ known=$(sed -n 's/^- `test:\([A-Za-z0-9_]*\)`.*/\1/p' README.md)
 
 run_one() {
   local name=$1 cmd=$2 log="$logs/$1.log" limit=900
-  # The 40-slot full-load run needs about 10 minutes of one core.
+  # The 40-slot full-load run needs 12 to 20 minutes of one core.
   [ "$name" = full_load ] && limit=3600
-  if timeout "$limit" bash -c "$cmd" >"$log" 2>&1 && grep -q "^PASS $name\$" "$log"; then
+  # The limit counts processor time, so that a run that waits for a core beside other work is not
+  # stopped. A run past it ends on SIGXCPU, with no core file.
+  if bash -c "ulimit -c 0; ulimit -S -t $limit; $cmd" >"$log" 2>&1 && grep -q "^PASS $name\$" "$log"; then
     echo "PASS $name"
   else
     echo "FAIL $name ($log)"

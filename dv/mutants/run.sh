@@ -56,6 +56,8 @@ build() {
 }
 
 # run DIR TEST TIME_LIMIT: prints the exit status, 124 for a time-out
+# The limit counts processor time, so that a run that waits for a core is not stopped. A run past it
+# ends on SIGXCPU (status 152).
 run() {
   local seed binary
   seed=$(awk -v t="$2" '$1 == t { print $2 }' "$root/dv/tb/tests.list")
@@ -65,8 +67,10 @@ run() {
   else
     binary="$1/obj_tb_top/Vtb +test=$2"
   fi
-  timeout "$3" $binary +seed=$seed +verilator+rand+reset+2 +verilator+seed+$seed >"$1/run_$2.log" 2>&1
+  (ulimit -c 0; ulimit -S -t "$3"; exec $binary +seed=$seed +verilator+rand+reset+2 +verilator+seed+$seed) \
+    >"$1/run_$2.log" 2>&1
   local status=$?
+  [ $status -eq 152 ] && status=124
   if [ $status -eq 0 ] && ! grep -q "^PASS $2\$" "$1/run_$2.log"; then
     status=1
   fi
@@ -107,7 +111,7 @@ mutant() {
   rm -rf "$dir"/obj_*
   case $status in
     0) echo "$1 survived" ;;
-    124) echo "$1 survived wall-clock time-out after $7 s" ;;
+    124) echo "$1 survived time-out after $7 s of processor time" ;;
     *) echo "$1 killed" ;;
   esac
 }
@@ -150,6 +154,7 @@ timed() {
 }
 export -f timed
 printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c 'timed {}' >"$out/baseline.txt"
+# The wall time of a baseline run is at least its processor time, which the limit counts.
 declare -A limit
 while read -r test seconds status; do
   limit[$test]=$((4 * seconds + 120))
