@@ -18,7 +18,7 @@ MODEL_C := $(wildcard dv/model/*.c)
 MODEL_SV := dv/model/gfh_model_pkg.sv
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test sim-build numerics full-load coverage clean
+.PHONY: all ci lint elab test sim-build numerics full-load coverage clean
 
 all: lint elab test
 
@@ -93,6 +93,28 @@ formal:
 		(cd formal && sby -f -j 2 --prefix $(abspath $(BUILD))/formal/$$job $$job.sby) || status=1; \
 	done; \
 	exit $$status
+
+# CI
+# The six CI targets run side by side, each as it runs alone and each to its end, and a failure of any
+# fails ci. Test, lint, elab and formal start at once at the normal priority. The last three are short
+# and end while test builds. Coverage and then the mutants run at the lowest priority on the cores that
+# the others leave idle, so they do not slow down the 40-slot run that test starts first. The output
+# of each target is printed in one block when it ends, and the verdict of every target at the end.
+CI_TARGETS := test lint elab formal coverage mutants
+ci:
+	mkdir -p $(BUILD)
+	rm -f $(BUILD)/ci.txt
+	$(MAKE) -k -j 5 --output-sync=recurse ci-test ci-lint ci-elab ci-formal ci-background; \
+	status=$$?; cat $(BUILD)/ci.txt; exit $$status
+
+.PHONY: ci-background $(addprefix ci-,$(CI_TARGETS))
+ci-background:
+	nice -n 19 $(MAKE) -k -j 1 ci-coverage ci-mutants
+
+$(addprefix ci-,$(CI_TARGETS)): ci-%:
+	@echo "make $*"
+	@if $(MAKE) -j 1 $*; then echo "PASS make $*" >>$(BUILD)/ci.txt; \
+	else echo "FAIL make $*" | tee -a $(BUILD)/ci.txt; exit 1; fi
 
 # Synthesis and timing of every unit on ASAP7, outside CI
 .PHONY: synth

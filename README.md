@@ -55,10 +55,11 @@ register header is `include/gfh_regs.h`.
 
 ## Building and testing
 
-Test command: `make lint elab test coverage formal mutants`
+Test command: `make ci`
 
 | Target | What it runs |
 |---|---|
+| `make ci` | the six CI targets below side by side (`lint`, `elab`, `test`, `coverage`, `formal`, `mutants`), each to its end, with a `PASS` or `FAIL` line for each at the end |
 | `make lint` | Verilator `-Wall` and slang on the whole design, at full size and at the reduced layout sizes, waivers in `rtl/lint.vlt` |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, the top-level tests of `dv/tb/tests.list`, the register header check, the C model self-check and the numerical target |
@@ -71,6 +72,13 @@ Test command: `make lint elab test coverage formal mutants`
 | `make sta-top` | timing of the paths between units, on the unit netlists linked under the top level, outside CI |
 | `make pnr` | layout of every unit with the OpenROAD flow, two at a time, outside CI, results in `doc/layout.rst` |
 | `make gate` | one top-level test and the X check from reset on the netlists of `make synth`, outside CI, results in `doc/gate_level.rst` |
+
+`make ci` starts test, lint, elab and formal at once. Coverage and then the mutants run beside them
+at the lowest priority (`nice -n 19`), so they take the cores that the 40-slot run and the other
+tests leave idle without slowing them down. On two cores they mostly wait until `make test` ends.
+`JOBS`, by default the number of cores, sets the parallel runs and build jobs of each target. The
+time limits of the tests and mutants count processor time, which a run that waits for a core does
+not use.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Bitwuzla, eqy, ccache,
 Python 3 with NumPy, the OpenROAD flow scripts with ASAP7 and Icarus Verilog 13. `.ci/run` installs
@@ -152,7 +160,8 @@ queue, so the part after it was run again on the fixed commit.
 - The 30-minute aim for CI on 8 cores is missed on this shared machine: the whole test command took
   53.7 minutes on 6 cores, 78.5 minutes on 8 cores and, with 12 more tests, 63.3 minutes on 8 cores
   beside a layout, with CPU times of 116 and 118 minutes in the first two runs (see "CI time"). The mutants now build at -O1 and the coverage build runs three builds at a time, which
-  cut the mutant run from 70.7 to 44.6 minutes of processor time.
+  cut the mutant run from 70.7 to 44.6 minutes of processor time. `make ci`, which runs the six
+  targets side by side, has not been timed yet.
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
 - Layout is not complete, so release 1.0 is not declared. `gfh_time_base` passes. `gfh_bfp_decomp`
