@@ -461,7 +461,8 @@ one stream. It is accepted whole or rejected whole, in this order:
      - ``DL_REJ_SLOT`` or ``UL_REJ_SLOT``
    * - arrival after air(first symbol) − close
      - ``DL_REJ_LATE`` or ``UL_REJ_LATE``
-   * - PRB range past the carrier's prb, or width not the carrier's, for that slot
+   * - PRB range past the carrier's prb, layer at or above the carrier's layers, or width not the
+       carrier's, for that slot
      - ``DL_REJ_RANGE`` or ``UL_REJ_RANGE``
    * - any of its PRBs already allocated in any of its symbols
      - ``DL_REJ_OVERLAP`` or ``UL_REJ_OVERLAP``
@@ -477,11 +478,53 @@ order: the first is accepted and the second rejected. An accepted section is in 
 A rejected section leaves the table as it was. Its U-plane PRBs are received like any others, so those
 that an accepted section allocates are played once and the rest are counted in ``UNSCHEDULED`` (see
 "Play-out"). The receive checks come first, so a C-plane message whose PRB range or width does not fit
-its carrier is dropped there as ``MALFORMED``. ``DL_REJ_RANGE`` and ``UL_REJ_RANGE`` count only a
-section whose slot gets another carrier configuration after the receive checks. The range is tested
-when the section leaves the receive checks and again when it leaves its record queue for the table,
-each time against the carrier's prb for the section's slot, so a ``CAR_CFG`` write that applies while
-the section waits in a full queue also rejects it. The width is tested only the first time.
+its carrier is dropped there as ``MALFORMED``, and one for a layer at or above the carrier's layers as
+``NOT_FOR_US``. ``DL_REJ_RANGE`` and ``UL_REJ_RANGE`` count only a section whose slot gets another
+carrier configuration after the receive checks.
+
+The section table tests a section twice against the configuration of its carrier for the section's
+slot. The first test takes the PRB range, the layer and the width as the section enters the table's
+checks, and the second takes the PRB range and the layer again as the section leaves the record queue
+of its stream. A ``CAR_CFG`` write that shrinks the carrier below the section's last PRB, disables the
+carrier or removes the section's layer while the section waits therefore rejects it as
+``DL_REJ_RANGE`` or ``UL_REJ_RANGE``. Such a section is never played, counted missing or sent, like any
+other rejected section.
+
+Carrier change against a queued section
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let A be the cycle in which ``PREADY`` is high for an accepted ``CAR_CFG`` write that changes the
+configuration of the section's slot, and T the cycle in which the section leaves its record queue. The
+second test uses the configuration in effect in cycle T, and a write is in effect from cycle A + 1 on:
+
+- A before T (A ≤ T − 1): the section is tested against the new configuration.
+- A equal to T or after it: the section is tested against the previous configuration.
+
+The first test uses the configuration in effect at least 8 cycles before T, so it never sees a write
+with A ≥ T − 8, and for such a write the second test alone decides.
+
+A stream takes no section from its queue in a cycle in which the configuration of its carrier changes.
+That is cycle A + 1 of an accepted ``CAR_CFG`` write to the carrier, and the first cycle in which the
+carrier's change is no longer pending (``STATUS.CAR_PENDING`` clear). A section due in such a cycle
+leaves one cycle later and is tested against the new configuration, which is the outcome that the rule
+gives for the cycle in which it was due. Either cycle can therefore be taken as T.
+
+Cycle T is seen at the ports through ``o_irq``, with only ``IRQ_STATUS.SECT_REJECT`` enabled and the bit
+clear beforehand:
+
+- A section that is rejected as it leaves its queue (for its slot or by the second test) sets the bit
+  and makes ``o_irq`` rise in cycle T + 4.
+- When the table rejects a section of a stream, either as it leaves its queue or for an overlap or a
+  full layer-symbol, the next section of that stream leaves its queue exactly 3 cycles before ``o_irq``
+  rises for that rejection, provided it is already waiting in the queue, and subject to the rule above
+  for a change of its carrier.
+
+A testbench can therefore fix T for a target section, whatever the target's outcome, by sending three
+sections of its stream back to back: a 14-symbol section of 200 PRBs or more that is accepted, which
+keeps the stream busy for more than 200 cycles, a one-symbol section that overlaps it, and the target.
+The target leaves its queue 3 cycles before ``o_irq`` rises for the overlap. When the accepted section
+is the first in its layer-symbols for that slot, the cycles it takes depend only on its symbols and
+PRBs, so rounds that send the same frames at the same times relative to both clocks give the same T.
 
 U-plane reception
 ~~~~~~~~~~~~~~~~~
@@ -675,7 +718,8 @@ already in flight keep their width, and each uplink packet carries the width its
 with. The change is pending until the time base has passed slot s_w + 2, and ``STATUS`` shows it per
 carrier. A second ``CAR_CFG`` write to that carrier while its change is pending ends with ``PSLVERR``
 and changes nothing (reason ``CAR_PENDING``). Before the block locks, a ``CAR_CFG`` write applies at
-once and is never pending. The other registers apply as soon as their group is written.
+once and is never pending. The other registers apply as soon as their group is written. How a change
+meets a section that waits in the section table's record queue is given under "Sections".
 
 Time steps
 ----------
@@ -726,6 +770,14 @@ Where requests meet
      - round-robin over streams, order free
    * - ``CAR_CFG`` write while earlier slots still use the old value
      - slots before s_w + 2 keep the old value
+   * - ``CAR_CFG`` write that changes the slot of a queued section, completing before, in, or after
+       the cycle in which that section leaves its record queue
+     - before: the section's PRB range and layer are tested against the new configuration and it is
+       rejected as ``DL_REJ_RANGE`` or ``UL_REJ_RANGE`` if they no longer fit; in or after: they are
+       tested against the previous configuration
+   * - ``CAR_CFG`` write due to take effect in the cycle a queued section of that carrier would leave
+       its record queue
+     - the section leaves one cycle later and is tested against the new configuration
    * - ``CAR_CFG`` write to a carrier whose previous change has not yet taken effect
      - ``PSLVERR`` in the normal wait states, nothing changes but ``STATUS.REASON`` (14) and
        ``IRQ_STATUS.CAR_PENDING``

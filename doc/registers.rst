@@ -635,10 +635,12 @@ counted after the clear. Indices without a source read 0. Stream s is carrier ×
      - egress frames cut by a reset
    * - 20
      - ``DL_REJ_RANGE``
-     - DL sections rejected for their PRB range or width
+     - DL sections rejected by the section table because their PRB range, layer or width does not
+       fit the carrier configuration of their slot
    * - 21
      - ``UL_REJ_RANGE``
-     - UL sections rejected for their PRB range or width
+     - UL sections rejected by the section table because their PRB range, layer or width does not
+       fit the carrier configuration of their slot
    * - 22
      - ``UL_CPLANE_DROP``
      - UL section records dropped because the table's queue was full
