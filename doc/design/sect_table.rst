@@ -14,8 +14,8 @@ Structure
 =================== ================================================================
 Module              Contents
 =================== ================================================================
-``gfh_sect_table``  consumer slot and carrier size registers, request registers, eight lanes,
-                    counters
+``gfh_sect_table``  consumer slot and stream size registers, carrier schedule copy, request
+                    registers, eight lanes, counters
 ``gfh_sect_admit``  lock, slot, window and range checks (7 cycles, one record a cycle)
 ``gfh_sect_queue``  record queue of one lane
 ``gfh_sect_lane``   writer, slot buffers and read ports of one stream
@@ -76,25 +76,30 @@ Order Test                                                               Outcome
       ``c + 1``, or arrival before ``air - open``
 3     arrival after ``air - close``                                      ``*_REJ_LATE``
 4     empty PRB or symbol range, ``start_sym + num_sym > 14``,           ``*_REJ_RANGE``
-      ``start_prb + num_prb`` past the carrier's ``prb``, or width not
-      the carrier's, both taken with ``car_cfg_for_slot`` for the slot
+      ``start_prb + num_prb`` past the carrier's ``prb``, layer not
+      below the carrier's ``layers``, or width not the carrier's, all
+      taken with ``car_cfg_for_slot`` for the slot
 5     none of the above                                                  queued
 6     slot no longer ``c`` or ``c + 1`` when the lane takes the record   ``*_REJ_SLOT``
-7     ``end_prb`` not below the carrier's ``prb`` for the slot when the  ``*_REJ_RANGE``
-      lane takes the record
+7     ``end_prb`` not below the stream's size for the slot when the      ``*_REJ_RANGE``
+      lane takes the record, the size being the carrier's ``prb``, or 0
+      where the stream's layer is off
 8     a PRB of the range already allocated in any of its symbols         ``*_REJ_OVERLAP``
 9     64 sections already in any of its symbols                          ``*_REJ_FULL``
 ===== ================================================================== ========================
 
-A record that finds its queue full is dropped whatever the later tests would say, and it counts
-only as a drop. The receive checks of the ingress drop a message with a bad symbol or PRB range or
-the wrong width as ``MALFORMED`` before it becomes a record, so tests 4 and 7 fail only for a section
-whose slot gets another carrier configuration after the receive checks. Test 4 catches a ``CAR_CFG``
-write in the few cycles between the receive checks and the table, and test 7 one that applies while
-the record waits in its queue. Test 7 does not repeat the width test. The DL instance uses
-``cfg.dl_open`` and ``cfg.dl_close``, and the UL instance uses ``cfg.ul_open`` and ``cfg.ul_close``.
-Test 2 uses the lock and consumer slot of the cycle in which the record is presented on ``i_rec``.
-The queue count includes the record waiting at its head but not the one the writer is working on.
+A record that finds its queue full is dropped whatever the later tests would say, and it counts only
+as a drop. The receive checks of the ingress drop a message with a bad symbol or PRB range or the
+wrong width as ``MALFORMED``, and one for a layer the carrier does not have as ``NOT_FOR_US``,
+before it becomes a record. Tests 4 and 7 therefore fail only for a section whose slot gets another
+carrier configuration after the receive checks. Test 4 takes ``i_car`` in stage 1, the cycle after
+the record is presented on ``i_rec``, and catches a ``CAR_CFG`` write in the few cycles between the
+receive checks and the table. Test 7 catches one that applies while the record waits in its queue.
+Test 7 does not repeat the width test. A record is taken 9 cycles or more after it was presented, so
+test 7 sees every write that test 4 sees. The DL instance uses ``cfg.dl_open`` and ``cfg.dl_close``,
+and the UL instance uses ``cfg.ul_open`` and ``cfg.ul_close``. Test 2 uses the lock and consumer
+slot of the cycle in which the record is presented on ``i_rec``. The queue count includes the record
+waiting at its head but not the one the writer is working on.
 
 The air time of the first symbol is ``slot * 307,200 + sym_offset(start_sym)``. The product is
 built from shifts (``2^18 + 2^15 + 2^13 + 2^12``) over two pipeline stages. The sum is always
@@ -149,12 +154,25 @@ Hazards
   cycles later.
 - Records wait in the queue while the consumer moves on, so the lane repeats the slot test when
   it takes a record (test 6).
-- A carrier can shrink for a queued record's slot, so the lane also repeats the range test
-  (test 7). ``gfh_sect_table`` registers each carrier's ``prb`` for ``c`` and ``c + 1`` with
-  ``car_cfg_for_slot`` beside the consumer slot registers, and the lane compares ``end_prb``
-  against both and picks one with its slot match, so the pop decision gains only a compare
-  against a flop. A write that takes effect in the cycle the record leaves the queue is seen
-  one cycle late.
+- A carrier can shrink or lose a layer for a queued record's slot, so the lane also repeats the
+  range test (test 7). ``gfh_sect_table`` registers, for every stream, the size of ``c`` and of
+  ``c + 1`` from ``car_cfg_for_slot`` beside the consumer slot registers. The size is the
+  carrier's ``prb``, or 0 where the stream's layer is at or above ``layers``, so one compare of
+  ``end_prb`` covers both. The lane compares against both sizes and picks one with its slot match,
+  and the pop decision gains only a compare against a flop.
+- Those sizes follow ``i_car`` one cycle late, so in the cycle in which ``i_car`` changes they still
+  hold the old configuration. ``gfh_sect_table`` keeps a copy of ``i_car`` from the cycle before
+  and, for each carrier whose ``i_car`` differs from its copy, holds the pops of its lanes for that
+  one cycle (``i_hold``). A record due then leaves a cycle later against the new sizes. A
+  ``CAR_CFG`` write with ``PREADY`` in cycle A changes ``i_car`` in cycle A + 1, so every record
+  taken in A + 2 or later sees it and every record taken in A or earlier does not, as the interface
+  specification requires under "Sections". The clear of a pending change also changes ``i_car`` and
+  holds the pops in the same way. We chose the hold over sizes computed from ``i_car`` in the pop
+  cycle, which would put the slot compare of ``car_cfg_for_slot`` in front of the pop decision, and
+  over sizes taken from the next value of the CSR's schedule, which would need a new CSR port. The
+  hold costs one take per carrier change. ``a_size_current`` checks that in every other cycle the
+  registered sizes equal those of the current ``i_car``, and ``a_hold_no_pop`` that no record is
+  taken in a held cycle.
 - Lookups and writes to the same row are not ordered. A lookup during a write pass can see a
   section on some of its symbols and not yet on others.
 

@@ -57,10 +57,24 @@ module gfh_sect_admit
 
   // STAGE 2: SLOT, CARRIER AND AIR TIME TERMS
   // Air time is slot * 307,200 + sym_offset. The product is split as 2^18 + 2^15 + 2^13 + 2^12.
-  car_cfg_t s1_car;
-  admit_t   s1_fields;
+  // A stream whose layer is off in a configuration sees that configuration with 0 PRBs, so the PRB
+  // test rejects it. The gate comes before the slot picks a configuration, which keeps the layer
+  // compare off the path through the slot compare.
+  car_cfg_sched_t s1_sched;
+  car_cfg_t       s1_car;
+  admit_t         s1_fields;
 
-  assign s1_car = car_cfg_for_slot(i_car[s1_rec_r.stream[STREAM_W-1-:CAR_W]], s1_rec_r.slot);
+  always_comb begin
+    s1_sched = i_car[s1_rec_r.stream[STREAM_W-1-:CAR_W]];
+    if (int'(s1_rec_r.stream[LAYER_W-1:0]) >= int'(s1_sched.old_cfg.layers)) begin
+      s1_sched.old_cfg.prb = '0;
+    end
+    if (int'(s1_rec_r.stream[LAYER_W-1:0]) >= int'(s1_sched.new_cfg.layers)) begin
+      s1_sched.new_cfg.prb = '0;
+    end
+  end
+
+  assign s1_car = car_cfg_for_slot(s1_sched, s1_rec_r.slot);
 
   always_comb begin
     s1_fields = '0;

@@ -18,7 +18,10 @@ module gfh_sect_lane
     input slot_idx_t i_cons_slot,
     input slot_idx_t i_cons_next,
 
-    // CARRIER PRB COUNT OF THE CONSUMER SLOT AND THE NEXT
+    // CARRIER SCHEDULE CHANGES, TAKE NO RECORD
+    input logic i_hold,
+
+    // STREAM SIZE OF THE CONSUMER SLOT AND THE NEXT, 0 WHERE THE LAYER IS OFF
     input logic [NPRB_W-1:0] i_cons_prb,
     input logic [NPRB_W-1:0] i_next_prb,
 
@@ -195,8 +198,9 @@ module gfh_sect_lane
   end
 
   // QUEUE HEAD
-  // The carrier may have shrunk for the head's slot while it waited, so its range is tested
-  // again against the size that applies to that slot. Both compares run beside the slot match.
+  // The carrier may have shrunk or lost the stream's layer for the head's slot while it waited, so
+  // its range is tested again against the stream's size for that slot. Both compares run beside
+  // the slot match.
   logic head_buf;
   logic head_is_cons;
   logic head_slot_ok;
@@ -210,8 +214,9 @@ module gfh_sect_lane
   assign head_ready = tag_valid_r[head_buf] && (tag_r[head_buf] == head.slot);
   assign head_range_bad = head_is_cons ? (NPRB_W'(head.end_prb) >= i_cons_prb) :
       (NPRB_W'(head.end_prb) >= i_next_prb);
-  assign start = (state_r == S_IDLE) && head_valid && head_slot_ok && head_ready && !head_range_bad;
-  assign pop = (state_r == S_IDLE) && head_valid && (!head_slot_ok || head_ready);
+  assign start = (state_r == S_IDLE) && head_valid && !i_hold && head_slot_ok && head_ready &&
+      !head_range_bad;
+  assign pop = (state_r == S_IDLE) && head_valid && !i_hold && (!head_slot_ok || head_ready);
 
   // OP ISSUE
   logic [MAP_WORD_IDX_W-1:0] edge_first;
@@ -572,6 +577,13 @@ module gfh_sect_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> start || !head_slot_ok ||
       head_range_bad)
   else $error("gfh_sect_lane: record left the queue with no outcome");
+  a_hold_no_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !pop)
+  else $error("gfh_sect_lane: record taken while the carrier schedule changes");
+  a_start_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> (NPRB_W'(head.end_prb) <
+      (head_is_cons ? i_cons_prb : i_next_prb)))
+  else $error("gfh_sect_lane: record taken past the stream's size for its slot");
 `endif
 
 endmodule

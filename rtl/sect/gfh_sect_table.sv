@@ -81,21 +81,57 @@ module gfh_sect_table
     end
   end
 
-  // CARRIER SIZE OF THE CONSUMER SLOT AND THE NEXT
-  // Registered beside the consumer slot, so they pair with cons_slot_r and cons_next_r.
-  logic [NCARRIER-1:0][NPRB_W-1:0] cons_prb_r;
-  logic [NCARRIER-1:0][NPRB_W-1:0] next_prb_r;
+  // STREAM SIZE OF THE CONSUMER SLOT AND THE NEXT
+  // Registered beside the consumer slot, so they pair with cons_slot_r and cons_next_r. A stream
+  // whose layer is off in a slot gets size 0 there, so the one compare at the queue head covers
+  // both the PRB range and the layer.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [NPRB_W-1:0] stream_prb(input car_cfg_t cfg, input int layer);
+    stream_prb = (int'(cfg.layers) > layer) ? cfg.prb : '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The layer gate is applied to both configurations of the schedule before the slot picks one,
+  // so it stays off the path through the slot compare of car_cfg_for_slot.
+  car_cfg_sched_t [NSTREAM-1:0]             stream_sched;
+  logic           [NSTREAM-1:0][NPRB_W-1:0] cons_prb_r;
+  logic           [NSTREAM-1:0][NPRB_W-1:0] next_prb_r;
+
+  always_comb begin
+    for (int s = 0; s < NSTREAM; s++) begin
+      stream_sched[s] = i_car[s/NLAYER];
+      stream_sched[s].old_cfg.prb = stream_prb(i_car[s/NLAYER].old_cfg, s % NLAYER);
+      stream_sched[s].new_cfg.prb = stream_prb(i_car[s/NLAYER].new_cfg, s % NLAYER);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cons_prb_r <= '0;
       next_prb_r <= '0;
     end else begin
-      for (int c = 0; c < NCARRIER; c++) begin
-        cons_prb_r[c] <= car_cfg_for_slot(i_car[c], i_cons_slot).prb;
-        next_prb_r[c] <= car_cfg_for_slot(i_car[c], cons_next).prb;
+      for (int s = 0; s < NSTREAM; s++) begin
+        cons_prb_r[s] <= car_cfg_for_slot(stream_sched[s], i_cons_slot).prb;
+        next_prb_r[s] <= car_cfg_for_slot(stream_sched[s], cons_next).prb;
       end
     end
+  end
+
+  // CARRIER SCHEDULE CHANGE
+  // The sizes above follow i_car one cycle late. The lanes of a carrier take no record in the
+  // cycle its schedule changes, so no record is tested against a size that a write has just
+  // replaced. Computing the size from i_car in the pop cycle instead would put the slot compare of
+  // car_cfg_for_slot in front of the pop decision.
+  car_cfg_sched_t [NCARRIER-1:0] car_seen_r;
+  logic           [NCARRIER-1:0] car_moved;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) car_seen_r <= '0;
+    else car_seen_r <= i_car;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NCARRIER; c++) car_moved[c] = (i_car[c] != car_seen_r[c]);
   end
 
   // Ports answer only for the consumer slot and the next one, judged in the request cycle.
@@ -215,8 +251,9 @@ module gfh_sect_table
         .i_cons_valid (cons_valid_r),
         .i_cons_slot  (cons_slot_r),
         .i_cons_next  (cons_next_r),
-        .i_cons_prb   (cons_prb_r[s/NLAYER]),
-        .i_next_prb   (next_prb_r[s/NLAYER]),
+        .i_hold       (car_moved[s/NLAYER]),
+        .i_cons_prb   (cons_prb_r[s]),
+        .i_next_prb   (next_prb_r[s]),
         .o_rej_slot   (lane_rej_slot[s]),
         .o_rej_range  (lane_rej_range[s]),
         .o_rej_overlap(lane_rej_overlap[s]),
@@ -322,6 +359,24 @@ module gfh_sect_table
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !lane_full[admit_stream])
   else $error("gfh_sect_table: push into a full record queue");
+
+  // In every cycle a lane can take a record, its sizes are those of the schedule in effect
+  logic [NSTREAM-1:0][NPRB_W-1:0] cons_prb_now;
+  logic [NSTREAM-1:0][NPRB_W-1:0] next_prb_now;
+
+  always_comb begin
+    for (int s = 0; s < NSTREAM; s++) begin
+      cons_prb_now[s] = stream_prb(car_cfg_for_slot(i_car[s/NLAYER], cons_slot_r), s % NLAYER);
+      next_prb_now[s] = stream_prb(car_cfg_for_slot(i_car[s/NLAYER], cons_next_r), s % NLAYER);
+    end
+  end
+
+  for (genvar s = 0; s < NSTREAM; s++) begin : g_size_check
+    a_size_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !car_moved[s/NLAYER] |->
+        (cons_prb_r[s] == cons_prb_now[s]) && (next_prb_r[s] == next_prb_now[s]))
+    else $error("gfh_sect_table: lane %0d holds a size that the carrier schedule has replaced", s);
+  end
 `endif
 
 endmodule

@@ -186,12 +186,8 @@ queue, so the part after it was run again on the fixed commit.
   the whole netlist here. The X check used netlists of commit ab65dc8 for the section tables, weight
   stores, beamformer and combiner, so the new multiplier and the range test at the table have not
   been simulated at gate level.
-- A carrier change that applies in the very cycle a queued section leaves its record queue is seen
-  by the range test at the table one cycle late, because the table registers each carrier's size
-  for the consumer slot and the next.
-- The test at the table covers the PRB range only. A section queued for a layer that a `CAR_CFG`
-  write removes for its slot is not rejected at the table, and no test shows what play-out or the
-  uplink then does with it.
+- No top-level test yet rejects a queued section whose layer a `CAR_CFG` write removes, or sweeps
+  such a write across the cycle in which a queued section leaves its record queue.
 - At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
   core cycles before the reset was seen, is counted in `TX_FRAMES` although the MAC may not have
   received it whole. Only the counter is affected.
