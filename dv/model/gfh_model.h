@@ -326,7 +326,12 @@ void gfh_model_weight_row(gfh_model_t *m, int dir, int carrier, int beam, gfh_re
 /* RECEIVED MESSAGES */
 /* A whole good MAC frame committed at time arrival. Returns a GFH_RX_ outcome. */
 int gfh_model_rx_frame(gfh_model_t *m, const uint8_t *frame, int len, uint32_t arrival);
-/* A section checked by a section table. Returns a GFH_SECT_ outcome. */
+/*
+ * A section checked by a section table, against the carrier configuration in force at the call,
+ * which stands for the cycle it leaves its record queue. Returns a GFH_SECT_ outcome. The width is
+ * also checked here, which matches the table as long as the width of the slot does not change
+ * while the section waits, because the table checks the width only as the section enters.
+ */
 int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, int start_sym,
                           int num_sym, int section_id, int start_prb, int num_prb, int width,
                           int beam, uint32_t arrival);

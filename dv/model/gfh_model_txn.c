@@ -298,9 +298,9 @@ int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, in
     return GFH_SECT_REJ_LATE;
   }
 
-  /* range against the slot's configuration */
+  /* range, layer and width against the slot's configuration */
   cfg = cfg_for_slot(m, stream / GFH_NLAYER, slot);
-  if (start_prb + num_prb > cfg.prb || width != cfg.width) {
+  if (start_prb + num_prb > cfg.prb || stream % GFH_NLAYER >= cfg.layers || width != cfg.width) {
     count(m, range_cnt, 1);
     return GFH_SECT_REJ_RANGE;
   }

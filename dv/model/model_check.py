@@ -12,12 +12,13 @@ INT = ctypes.c_int
 PTR = ctypes.c_void_p
 
 DL, UL = 0, 1
-RX_ACCEPT, RX_ING_DROP, RX_NOT_FOR_US, RX_MALFORMED, RX_MALFORMED_STREAM = range(5)
+RX_ACCEPT, RX_ING_DROP, RX_NOT_FOR_US, RX_MALFORMED, RX_MALFORMED_STREAM, RX_HELD = range(6)
 SECT_ACCEPT, SECT_SLOT, SECT_LATE, SECT_RANGE, SECT_OVERLAP, SECT_FULL = range(6)
 UP_KEPT, UP_EARLY, UP_LATE, UP_DUPLICATE = range(4)
 COMMIT_NONE, COMMIT_APPLIED, COMMIT_LATE = range(3)
 
 C_NOT_FOR_US, C_MALFORMED = 2, 7
+C_DL_REJ_RANGE, C_UL_REJ_RANGE = 20, 21
 C_DL_REJ = {SECT_SLOT: 8, SECT_LATE: 9, SECT_OVERLAP: 10, SECT_FULL: 11}
 C_DL_STREAM, C_UL_STREAM = 32, 96
 CD_MALFORMED, CD_SEQ_GAP_C, CD_SEQ_GAP_U, CD_EARLY, CD_LATE, CD_DUPLICATE, CD_MISSING, CD_UNSCHEDULED = range(8)
@@ -53,6 +54,7 @@ def bind(model):
         "gfh_model_new": ([], PTR),
         "gfh_model_reset": ([PTR], None),
         "gfh_model_set_locked": ([PTR, INT], None),
+        "gfh_model_hold_sections": ([PTR, INT], None),
         "gfh_model_cfg_carrier": ([PTR, INT, INT, INT, INT, INT], None),
         "gfh_model_cfg_windows": ([PTR] + [U32] * 7, None),
         "gfh_model_cfg_eth": ([PTR, ctypes.c_uint, INT, ctypes.c_uint, INT, ctypes.c_uint64, ctypes.c_uint64], None),
@@ -235,6 +237,38 @@ def check_sections(model, m, c):
     c.eq("UL backward step, held section", add(m, UL, 0, x, 0, 1, 3, 1, 1, 9, 3, in_window), SECT_SLOT)
     model.gfh_model_ul_time(m, air(model, (x - 1) * 14 + 1))
     c.eq("UL section emptied by the step", add(m, UL, 0, x, 0, 1, 4, 0, 1, 9, 3, in_window), SECT_ACCEPT)
+
+
+def check_layer_cut(model, m, c):
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_eth(m, ETHERTYPE, 0, 0, 0, DA, SA)
+    model.gfh_model_cfg_carrier(m, 0, 273, 4, 9, -1)
+    model.gfh_model_cfg_windows(m, OPEN_NS, CLOSE_NS, PLAYOUT_NS, OPEN_NS, CLOSE_NS, 0, 0)
+    model.gfh_model_set_locked(m, 1)
+    open_cyc = OPEN_NS * 384 // 625
+    x = 300
+    add = model.gfh_model_section_add
+    in_window = (air(model, x * 14) - open_cyc) % PERIOD
+    model.gfh_model_cons_slot(m, DL, x - 1)
+    model.gfh_model_ul_time(m, air(model, (x - 1) * 14 + 1))
+
+    # a section held at the receive checks meets the change as it leaves its queue
+    model.gfh_model_hold_sections(m, 1)
+    c.eq("layer 3 held", rx(model, m, ethernet(header(0, 3, 0, x, 0, 14, 1, 0, 10, 9, 3)), in_window), RX_HELD)
+    model.gfh_model_hold_sections(m, 0)
+    model.gfh_model_cfg_carrier(m, 0, 273, 3, 9, x)
+    c.eq("removed layer", add(m, DL, 3, x, 0, 14, 1, 0, 10, 9, 3, in_window), SECT_RANGE)
+    c.eq("remaining layer", add(m, DL, 2, x, 0, 14, 2, 0, 10, 9, 3, in_window), SECT_ACCEPT)
+    c.eq("removed layer, slot before the change", add(m, DL, 3, x - 1, 13, 1, 3, 0, 10, 9, 3, (air(model, x * 14 - 1) - open_cyc) % PERIOD), SECT_ACCEPT)
+    c.eq("removed layer, uplink", add(m, UL, 3, x, 0, 1, 4, 0, 10, 9, 3, in_window), SECT_RANGE)
+    c.eq("range rejects counted", [model.gfh_model_counter(m, i) for i in (C_DL_REJ_RANGE, C_UL_REJ_RANGE)], [1, 1])
+
+    # the receive checks drop a message for the removed layer once the change applies
+    c.eq("removed layer at the receive checks", rx(model, m, ethernet(header(0, 3, 1, x, 0, 14, 6, 20, 10, 9, 3)), in_window), RX_NOT_FOR_US)
+    model.gfh_model_cfg_carrier(m, 0, 273, 1, 9, x + 1)
+    model.gfh_model_cons_slot(m, DL, x)
+    c.eq("three layers removed", [add(m, DL, s, x + 1, 0, 1, 8, 0, 1, 9, 3, (air(model, (x + 1) * 14) - open_cyc) % PERIOD) for s in range(4)],
+         [SECT_ACCEPT, SECT_RANGE, SECT_RANGE, SECT_RANGE])
 
 
 def check_ring(model, m, c):
@@ -530,6 +564,7 @@ def main():
         check_time(model, c)
         check_receive(model, m, c)
         check_sections(model, m, c)
+        check_layer_cut(model, m, c)
         check_ring(model, m, c)
         check_weights(model, m, c)
         check_playout(model, m, c, rng)
