@@ -272,6 +272,20 @@ Tests
        gives an earlier outcome, and at least one round is range-rejected. In the last slot, U-plane
        PRBs past the new size are malformed and the new size plays.
      - ``DL_REJ_RANGE``, carrier change between the receive checks and the section table
+   * - ``dl_layer_cut``
+     - Carrier 0 at 273 PRBs and 4 layers, with the widest DL window. Once the window of slot x is
+       open, sections of layers 0 and 1 for slot x arrive, then on each of layers 2 and 3 a
+       full-band section of symbols 9 to 13 of slot x − 1, the first in those layer-symbols, which
+       keeps its stream busy, and a 14-symbol target for slot x, all back to back, so each target
+       waits in its record queue. A PPS steps time back into slot x − 2, where a ``CAR_CFG0`` write
+       cuts the carrier to 2 layers from slot x on. Its ``PREADY`` must come after the targets'
+       receive checks and, as ``o_irq`` shows, before the first target leaves its queue. Both
+       targets are range-rejected, the model, told of the write before it checks them, agrees on
+       every counter, and ``IRQ_STATUS.SECT_REJECT``, ``o_irq`` and ``STATUS`` follow. Slot x plays
+       layers 0 and 1 exactly and nothing of layers 2 and 3, whose U-plane and a later section are
+       not for us. Once the cut has applied, 4 layers are written again and all four play in slot
+       x + 3.
+     - ``DL_REJ_RANGE``, layer removed while a section waits in its queue
    * - ``ul_basic``
      - UL C-plane through the MAC, UL weights committed, capture and 6 packets compared with the
        model.
@@ -413,6 +427,17 @@ Tests
        section, must agree on every counter. ``IRQ_STATUS.SECT_REJECT``, ``o_irq`` and ``STATUS``
        follow, and the sections of slot x − 1 leave as 768 exact packets.
      - ``UL_REJ_RANGE``, carrier change between two time steps while a section waits in its queue
+   * - ``ul_layer_cut``
+     - The queue of ``ul_range_step`` on layer 3 of carrier 0 at 80 PRBs and 4 layers, with a
+       14-symbol target over PRBs 56 to 79 of slot x. The ``CAR_CFG0`` write between the two steps
+       cuts the carrier to 3 layers from slot x on. The target must leave its queue after the second
+       step, as ``o_irq`` shows, and be range-rejected, and the model, told of the write and both
+       steps before it checks the target, agrees on every counter. The sections of slot x − 1 leave
+       as 768 exact packets with consecutive IDs, sections of layers 0 to 2 for slot x sent after
+       the steps leave as 12 exact packets, a later section of layer 3 is not for us, and nothing
+       else of layer 3 is sent. Once the cut has applied, 4 layers are written again and sections
+       of layers 0 and 3 leave in slot x + 3.
+     - ``UL_REJ_RANGE``, layer removed while a section waits in its queue
    * - ``reset_mac_traffic``
      - MAC-domain reset in the middle of a received frame while uplink jumbo frames leave. An APB
        access and a received frame in the first cycle after it. IDs restart at 0 and stay
@@ -558,14 +583,15 @@ signals that they name below.
      - a core-domain reset alone starts while a frame is open at MAC RX or at MAC TX
 
 Reason code 4 is not used, so it has no cover point. ``DL_REJ_RANGE`` is reached only by
-``dl_range_race``, in which a backward time step lets a ``CAR_CFG`` write reach a section's slot
-between its two checks. ``UL_REJ_RANGE`` needs more. The UL window opens less than a slot before
+``dl_range_race`` and ``dl_layer_cut``, in which a backward time step lets a ``CAR_CFG`` write reach
+a section's slot between its two checks. ``UL_REJ_RANGE`` needs more. The UL window opens less than a slot before
 air time, so a write can reach the slot of a section that has passed the receive checks only after a
 backward step, and that step also moves the UL table below the section's slot. A forward step must
 then bring the slot back before the section's table check, and two PPS edges with different ToD are
 at least 2.1 us apart. ``ul_range_step`` keeps the section in its record queue that long, behind 64
 sections of 12 symbols each, which the table takes about 33 cycles apiece to write. The lane tests
-the range again when the section leaves its queue, so ``ul_range_step`` hits ``c_count_ul_rej_range``.
+the range again when the section leaves its queue, so ``ul_range_step`` hits ``c_count_ul_rej_range``,
+and ``ul_layer_cut`` does the same with a layer that the write removes.
 
 ``c_tx_queue_full`` is excluded. A UL stream copies at most 64 sections per symbol into its
 transmit queue, and the scheduler drops a late head whether or not it could be granted. Under the

@@ -200,6 +200,7 @@ module tb_top;
   gfh_tb_tests_wire u_tests_wire ();
   gfh_tb_tests_step u_tests_step ();
   gfh_tb_tests_gaps u_tests_gaps ();
+  gfh_tb_tests_layer_cut u_tests_layer_cut ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -337,6 +338,8 @@ module tb_top;
       "ul_step_rx_window": u_tests_step.ul_step_rx_window();
       "ul_step_rx_before_strobe": u_tests_step.ul_step_rx_before_strobe();
       "ul_range_step": u_tests_ulrej.ul_range_step();
+      "dl_layer_cut": u_tests_layer_cut.dl_layer_cut();
+      "ul_layer_cut": u_tests_layer_cut.ul_layer_cut();
       "car_widths": u_tests_gaps.car_widths('{10, 13}, '{8, 15});
       "car_widths_16": u_tests_gaps.car_widths('{11, 16}, '{16, 14});
       "ul_beam_uncommitted": u_tests_gaps.ul_beam_uncommitted();
