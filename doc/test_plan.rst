@@ -286,6 +286,22 @@ Tests
        not for us. Once the cut has applied, 4 layers are written again and all four play in slot
        x + 3.
      - ``DL_REJ_RANGE``, layer removed while a section waits in its queue
+   * - ``dl_pop_race``
+     - A 14-symbol section of 200 PRBs, a one-symbol section that overlaps it and a 4-PRB target
+       arrive back to back for the slot after the play-out slot, so the target waits in its record
+       queue. A PPS steps time back into the slot before, and a ``CAR_CFG0`` write there takes 2
+       PRBs off the target's slot, so its top 2 PRBs no longer fit. The target leaves its queue 3
+       cycles before ``o_irq`` rises for the overlap. Frames are queued on the 640-cycle grid on
+       which both clocks repeat their phase, so a first round with the write long after the pop
+       gives the pop's cycle for the others. One round puts the write's ``PREADY`` at each cycle
+       from 3 before to 3 after the pop, and one 40 cycles before it, each in a slot of its own. A
+       target due to leave its queue after ``PREADY`` must be range-rejected and any other
+       accepted. One due in the cycle after ``PREADY`` leaves a cycle later by the interface
+       specification, and it is range-rejected as well. The model, told of the write before or
+       after the section as that rule says, must agree on every counter, and
+       ``IRQ_STATUS.SECT_REJECT``, ``o_irq`` and ``STATUS`` follow. Symbol 0 of each slot plays
+       the 200 PRBs and, from an accepted target, its 2 PRBs below the new size, exactly.
+     - ``DL_REJ_RANGE``, carrier change against a queued section
    * - ``ul_basic``
      - UL C-plane through the MAC, UL weights committed, capture and 6 packets compared with the
        model.
@@ -438,6 +454,22 @@ Tests
        else of layer 3 is sent. Once the cut has applied, 4 layers are written again and sections
        of layers 0 and 3 leave in slot x + 3.
      - ``UL_REJ_RANGE``, layer removed while a section waits in its queue
+   * - ``ul_pop_race``
+     - In symbol 1 of slot x − 1, a 14-symbol section of slot x, a 12-symbol section and 60 sections
+       of slot x − 1, a one-symbol section that overlaps the last of them and a 4-PRB target for
+       slot x arrive back to back. A PPS steps time back into slot x − 2, where a ``CAR_CFG0``
+       write takes 2 PRBs off slot x, and a second PPS steps forward into symbol 12 of x − 1. A UL
+       write cannot meet the pop itself, because it must come before the step that brings slot x
+       back into the table, so the rounds move that step instead, counted in cycles from the
+       target's pop to the first cycle in which ``TIME_CYCLE`` shows it. The specification gives no
+       cycle for the step at the table, so after a calibration round the test searches back from
+       the pop, over at most 12 cycles, for the first step that the table meets, and then runs
+       every offset from 3 before to 3 after that one, and one 20 cycles after the pop. Every
+       target must be slot-rejected or range-rejected, never accepted against the old size, with
+       one cut between the two outcomes, and a target that leaves its queue more than a cycle
+       before the step must be slot-rejected. The model agrees on every counter, and in every
+       round the sections of slot x − 1 leave as exact packets of symbols 12 and 13.
+     - ``UL_REJ_RANGE`` and ``UL_REJ_SLOT``, carrier change against a queued section
    * - ``reset_mac_traffic``
      - MAC-domain reset in the middle of a received frame while uplink jumbo frames leave. An APB
        access and a received frame in the first cycle after it. IDs restart at 0 and stay
@@ -1079,7 +1111,8 @@ means that no top-level test checks the item, and the last column then says what
      - ``make test``
    * - Section table: two slot buffers, 64 sections per layer-symbol, validation, overlaps rejected
      - ``dl_sect_reject``, ``ul_sect_reject``, ``dl_sect_overlap_later``, ``dl_cplane_64``,
-       ``ul_seq_wrap``, ``dl_range_race``, ``ul_range_race``, ``ul_range_step``
+       ``ul_seq_wrap``, ``dl_range_race``, ``ul_range_race``, ``ul_range_step``, ``dl_pop_race``,
+       ``ul_pop_race``
      - ``make test``
    * - DL jitter buffer: 6-symbol ring per stream, per-PRB bitmap, early, late and missing counts,
        zero fill

@@ -320,6 +320,16 @@ int gfh_model_boundary(gfh_model_t *m, int dir, uint32_t slot);
  * boundary, 0 when it waits for the next one (a write completing in the boundary cycle or later).
  */
 int gfh_model_commit_in_time(uint32_t done, uint32_t boundary);
+/*
+ * 1 when a change in effect from time first on is seen by a test made at time test. A CAR_CFG write
+ * with PREADY at time a is in effect from a + 1 for the test of a section leaving its record queue.
+ */
+int gfh_model_change_seen(uint32_t first, uint32_t test);
+/*
+ * Time at which a section due to leave its record queue at due leaves, when an accepted CAR_CFG write
+ * to its carrier had PREADY at ready: a stream takes nothing in the cycle after that PREADY.
+ */
+uint32_t gfh_model_queue_take(uint32_t ready, uint32_t due);
 /* Row the consumer reads: the selected copy, zeros if never committed. */
 void gfh_model_weight_row(gfh_model_t *m, int dir, int carrier, int beam, gfh_re_t row[GFH_NANT]);
 

@@ -154,6 +154,14 @@ int gfh_dpi_commit_in_time(int done, int boundary) {
   return gfh_model_commit_in_time((uint32_t)done, (uint32_t)boundary);
 }
 
+int gfh_dpi_change_seen(int first, int test) {
+  return gfh_model_change_seen((uint32_t)first, (uint32_t)test);
+}
+
+int gfh_dpi_queue_take(int ready, int due) {
+  return (int)gfh_model_queue_take((uint32_t)ready, (uint32_t)due);
+}
+
 /* CONFIGURATION REGISTERS */
 int gfh_dpi_cfg_write(int addr, unsigned int value, int locked, int slot) {
   return gfh_cfg_write(cfg_state(), gfh_cfg_index((uint32_t)addr), value, locked, (uint32_t)slot);

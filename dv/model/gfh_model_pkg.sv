@@ -175,6 +175,16 @@ package gfh_model_pkg;
     input int boundary
   );
 
+  // CHANGES AGAINST A QUEUED SECTION
+  import "DPI-C" function int gfh_dpi_change_seen(
+    input int first,
+    input int test
+  );
+  import "DPI-C" function int gfh_dpi_queue_take(
+    input int ready,
+    input int due
+  );
+
   // CONFIGURATION REGISTERS
   localparam int M_CFG_STAGED = -1;  // write of a staged word, not checked
 

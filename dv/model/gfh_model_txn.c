@@ -198,6 +198,15 @@ int gfh_model_commit_in_time(uint32_t done, uint32_t boundary) {
   return gfh_time_diff(done, boundary) < 0;
 }
 
+/* CHANGES AGAINST A QUEUED SECTION */
+int gfh_model_change_seen(uint32_t first, uint32_t test) {
+  return gfh_time_diff(test, first) >= 0;
+}
+
+uint32_t gfh_model_queue_take(uint32_t ready, uint32_t due) {
+  return due == gfh_time_add(ready, 1) ? gfh_time_add(due, 1) : due;
+}
+
 int gfh_model_boundary(gfh_model_t *m, int dir, uint32_t slot) {
   wstore_t *w = &m->ws[dir];
   int c;

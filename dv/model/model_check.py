@@ -85,6 +85,8 @@ def bind(model):
         "gfh_cfg_slot": ([ctypes.POINTER(CfgRegs), U32], None),
         "gfh_cfg_status": ([ctypes.POINTER(CfgRegs)], U32),
         "gfh_tod_pos": ([ctypes.c_uint64, U32], U32),
+        "gfh_model_change_seen": ([U32, U32], INT),
+        "gfh_model_queue_take": ([U32, U32], U32),
     }
     for name, (args, res) in sigs.items():
         fn = getattr(model, name)
@@ -269,6 +271,15 @@ def check_layer_cut(model, m, c):
     model.gfh_model_cons_slot(m, DL, x)
     c.eq("three layers removed", [add(m, DL, s, x + 1, 0, 1, 8, 0, 1, 9, 3, (air(model, (x + 1) * 14) - open_cyc) % PERIOD) for s in range(4)],
          [SECT_ACCEPT, SECT_RANGE, SECT_RANGE, SECT_RANGE])
+def check_queue_take(model, c):
+    pop = 1000
+    seen = [model.gfh_model_change_seen(pop + offset + 1, pop) for offset in range(-3, 4)]
+    c.eq("write against the pop, PREADY 3 before to 3 after", seen, [1, 1, 1, 0, 0, 0, 0])
+    c.eq("take due in the cycle after PREADY", model.gfh_model_queue_take(pop - 1, pop), pop + 1)
+    c.eq("take due in PREADY's cycle", model.gfh_model_queue_take(pop, pop), pop)
+    c.eq("take due two cycles after PREADY", model.gfh_model_queue_take(pop - 2, pop), pop)
+    c.eq("take across the period", model.gfh_model_queue_take(PERIOD - 1, 0), 1)
+    c.eq("write across the period", model.gfh_model_change_seen(0, PERIOD - 2), 0)
 
 
 def check_ring(model, m, c):
@@ -565,6 +576,7 @@ def main():
         check_receive(model, m, c)
         check_sections(model, m, c)
         check_layer_cut(model, m, c)
+        check_queue_take(model, c)
         check_ring(model, m, c)
         check_weights(model, m, c)
         check_playout(model, m, c, rng)

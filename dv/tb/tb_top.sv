@@ -201,6 +201,7 @@ module tb_top;
   gfh_tb_tests_step u_tests_step ();
   gfh_tb_tests_gaps u_tests_gaps ();
   gfh_tb_tests_layer_cut u_tests_layer_cut ();
+  gfh_tb_tests_pop_race u_tests_pop_race ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -344,6 +345,8 @@ module tb_top;
       "car_widths_16": u_tests_gaps.car_widths('{11, 16}, '{16, 14});
       "ul_beam_uncommitted": u_tests_gaps.ul_beam_uncommitted();
       "ul_edf_order": u_tests_gaps.ul_edf_order();
+      "dl_pop_race": u_tests_pop_race.dl_pop_race();
+      "ul_pop_race": u_tests_pop_race.ul_pop_race();
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();
