@@ -234,3 +234,20 @@ shows that the behaviour holds.
      - low
      - The MAC model fails a test when an uplink frame leaves after a frame of a later symbol.
      - ``ul_edf_order`` and every uplink test
+   * - A section waiting in its record queue while a ``CAR_CFG`` write removed its layer for its slot
+       was still written into the table, because the test at the queue head covered the PRB range
+       only.
+     - medium
+     - The admit stage and the queue head both test the layer against the layer count for the
+       section's slot. The table gives a stream whose layer is off the size 0, so the one compare at
+       the queue head covers both the range and the layer, and a failing section is counted in
+       ``DL_REJ_RANGE`` or ``UL_REJ_RANGE``.
+     - ``dl_layer_cut``, ``ul_layer_cut``
+   * - A ``CAR_CFG`` write that took effect in the cycle a queued section left its record queue was
+       seen one cycle late, because the table registers each stream's size for the consumer slot
+       and the next, so the section could pass against the old size.
+     - medium
+     - The lanes of a carrier take no record in the cycle in which its configuration input changes,
+       so the registered size is current in every cycle a record can leave. The specification gives
+       the rule in terms of the cycle of ``PREADY`` and how a testbench finds the take cycle.
+     - ``dl_pop_race`` (offsets −3 to +3 cycles and −40), ``ul_pop_race``
