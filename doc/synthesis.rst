@@ -149,8 +149,10 @@ Results
 
 The figures below are from ``make synth`` on four commits. The time base, CSR, ingress,
 decompressor, jitter buffer, play-out, uplink capture, transmit scheduler and egress rows are from
-commit 5ef33b0. The two section tables and the downlink weight store are from commit a664880, after
-the range test at the table, and the weight store gave the same figures as on commit ab65dc8. The
+commit 5ef33b0. The two section tables are from commit ee7bd66, after the layer test and the hold of
+the queue pops at a carrier change, and the worst path of both runs from ``i_cons_slot`` through
+``car_cfg_for_slot`` into the stream size registers, not through a pop decision. The downlink weight store is from commit a664880, where it gave
+the same figures as on commit ab65dc8. The
 uplink weight store row is from commit ab65dc8 and was not run again, because its RTL has changed
 since only in the package (sizes of the reduced layout runs). The beamformer and combiner rows are from commit
 2aa9eb2 (below), and a second run of both units on that commit gave the same figures. A complete run
@@ -205,17 +207,17 @@ are the mapped Yosys count, macros included, before the fan-out buffers.
      - 31.1
      - 0
    * - ``gfh_sect_table``
-     - 123,611
+     - 123,587
      - 272
-     - 389.8
+     - 364.3
      -
      - 0
      - 10.4
      - 0
    * - ``gfh_sect_table_dl``
-     - 107,774
+     - 108,507
      - 160
-     - 379.5
+     - 301.7
      -
      - 0
      - 10.4
@@ -293,7 +295,7 @@ are the mapped Yosys count, macros included, before the fan-out buffers.
      - 22.1 (MAC 36.7)
      - 0
 
-The 15 runs add up to 1,007,783 cells, one run for every unit instance of the top level.
+The 15 runs add up to 1,008,492 cells, one run for every unit instance of the top level.
 
 The beamformer and combiner rows are from a run of these two units alone on commit 2aa9eb2, which
 builds the multiplies of ``gfh_cmac`` from radix-4 Booth partial products and a carry-save tree. Both

@@ -136,7 +136,7 @@ queue, so the part after it was run again on the fixed commit.
 
 ### Synthesis, layout and gate level
 
-- `make synth` maps all 15 unit instances (1,007,783 cells) and times them before placement. Every
+- `make synth` maps all 15 unit instances (1,008,492 cells) and times them before placement. Every
   unit meets setup at the slow corner, the beamformer and combiner with 510.0 ps and 552.0 ps to
   spare since their multiplies use Booth partial products and a carry-save tree. Every unit meets
   hold at the fast corner once the units are linked (`make sta-top`, run on older netlists). The
