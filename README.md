@@ -186,8 +186,6 @@ queue, so the part after it was run again on the fixed commit.
   the whole netlist here. The X check used netlists of commit ab65dc8 for the section tables, weight
   stores, beamformer and combiner, so the new multiplier and the range test at the table have not
   been simulated at gate level.
-- No top-level test yet rejects a queued section whose layer a `CAR_CFG` write removes, or sweeps
-  such a write across the cycle in which a queued section leaves its record queue.
 - At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
   core cycles before the reset was seen, is counted in `TX_FRAMES` although the MAC may not have
   received it whole. Only the counter is affected.
