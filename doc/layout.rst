@@ -363,120 +363,88 @@ Results
 
 Slacks are in picoseconds, setup at WC and hold at BC, after extraction of the routed design with
 propagated clocks. Cells are the standard cells of the final design without fillers, and the area
-and utilization are theirs, macros included. The run time is the sum of the flow steps, on two cores
-of a machine shared with other builds, so it is longer than on an idle machine. The memory is the
-largest peak of any step.
+and utilization are theirs, macros included. The run time is the sum of the flow steps, on three
+cores of a machine shared with other builds, so it is longer than on an idle machine. The memory is
+the largest peak of any step. Every row was checked by ``syn/pnr_check.tcl`` with the supply check.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Size
+   * - Run
+     - Commit
      - Cells
      - Area (µm²)
      - Utilization
      - WNS WC
-     - TNS WC
      - Worst hold BC
      - Router violations
      - Unrouted nets
+     - Open supply pins
      - Run time
      - Peak memory
-   * - ``gfh_time_base``
-     - full
-     - 6,568
-     - 806
-     - 39.6 %
-     - 762.9
-     - 0
-     - 25.5
-     - 0
-     - 0
-     - 53 min
-     - 3.3 GB
+     - Verdict
    * - ``gfh_bfp_decomp``
-     - full
-     - 13,840
-     - 1,725
-     - 42.7 %
-     - 591.4
+     - 55fd50c
+     - 14,273
+     - 1,763
+     - 43.3 %
+     - 441.8
+     - 48.4
      - 0
-     - 32.1
      - 0
      - 0
-     - 124 min
-     - 4.2 GB
-
+     - 107 min
+     - 4.6 GB
+     - pass
    * - ``gfh_ingress``
-     - full
-     - 29,799
-     - 10,051
-     - 41.8 %
-     - 137.5
+     - 55fd50c
+     - 30,166
+     - 10,078
+     - 41.9 %
+     - 107.1
+     - −1.2 (2 endpoints)
      - 0
-     - −5.6 (8 endpoints)
      - 0
      - 0
-     - 172 min
-     - 12.0 GB
+     - 157 min
+     - 11.7 GB
+     - fails hold
 
-The ingress fails hold at the fast corner by 5.6 ps on 8 endpoints, all write-data and address
-pins of its RAM macros, and meets every other target (its mac_clk hold slack is 37.0 ps). The clock
-tree drives the macros' clock pins from a buffer near the root over a long net (200 ps of wire
-delay, 476 ps slew at the pin of the worst path), so the macros clock late, and the hold repair
-before detailed routing had left 9.9 ps, which routing used up. The flow repairs no timing after
-detailed routing. This is the first finished run of the ingress (commit 5ef33b0, four cores); the
-fix belongs in the clock-tree settings of the macros, and the unit has one attempt left before it
-is listed.
+Both runs were made with ``make pnr`` in a clone of commit 55fd50c, whose only later changes to
+their RTL are the move of the RAM wrappers' shape selection into a package, which leaves the
+synthesized netlists byte for byte the same, so the rows stand for the current RTL. The supply check
+was added to ``syn/pnr_check.tcl`` after the flows had started and was run on their final designs.
+No TNS is given because it is 0.0 in both runs. Every port has its minimum and maximum delay.
 
-The time base and the decompressor meet every target, and the table below gives the paths from
-their reset port apart. Both
-runs were made on commit 7ee049e.
+The decompressor's reset port ``i_rst_n`` has 540.0 ps of setup and 57.9 ps of hold slack. The
+ingress's ``i_rst_n`` has 485.6 ps and 116.8 ps, and ``i_mac_rst_n`` 1,318.8 ps and 48.4 ps. Its
+``mac_clk`` paths meet hold with 37.0 ps. The ingress reports 6 max-slew violations, which the check
+does not count.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Reset port
-     - Setup WC
-     - Hold BC
-   * - ``gfh_time_base``
-     - ``i_rst_n``
-     - 945.1
-     - 25.5
-   * - ``gfh_bfp_decomp``
-     - ``i_rst_n``
-     - 783.0
-     - 40.5
-
-Detailed routing takes most of the run time and sets the memory peak (40 of 53 minutes for the
-time base, 92 of 124 for the decompressor). The router starts from 867 and 3,426 violations, most of
-them on M2, and clears them after six and seven iterations.
+The ingress fails hold at the fast corner by 1.2 ps on 2 endpoints, the write enables of one
+register-file macro of its side FIFO. This is its second run, after a first run with a 10 ps hold
+margin failed by 5.6 ps on 8 macro pins. The cause is the same in both. The clock tree reaches the
+macros' clock pins from a buffer near the root over a long net (193 ps of wire delay and 459 ps of
+slew at the pin of the worst path), so the macros clock late, and detailed routing takes back most
+of what hold repair added. The fix belongs in the clock tree of the macros (a buffer placed beside
+them), not in a larger margin. After two attempts the unit is listed with its best figure in the
+known issues.
 
 The minimum input delay of 30 ps is counted from the clock port, while the flops see the insertion
 delay of the clock tree. Hold repair after clock-tree synthesis therefore buffers the paths from
-input ports that reach a flop with little logic, 1,026 buffers (683 endpoints) in the decompressor
-and 6 in the time base. We keep the constraint as it is because the driving unit sees the same tree
-delay on its own clock, so these buffers overstate what the linked design would need.
+input ports that reach a flop with little logic. We keep the constraint as it is because the driving
+unit sees the same tree delay on its own clock, so these buffers overstate what the linked design
+would need.
 
 What was run
 ------------
 
-- ``gfh_time_base`` and ``gfh_bfp_decomp`` were laid out on commit 7ee049e with the flow command of
-  ``make pnr``, started by hand, and checked with ``syn/pnr_check.tcl``. The decompressor RTL has
-  changed since (the byte-lane fix of the gate-level runs), so its layout must be run again. The time
-  base RTL has not changed.
-- ``make pnr`` with ``PNR_CORES=4`` on commit 5ef33b0 was started for ``gfh_ingress``,
-  ``gfh_tx_sched`` and six more units. The ingress finished (its row above, checked with
-  ``syn/pnr_check.tcl`` through ``make pnr``). Both had finished global routing with
-  no setup or hold violation left, the ingress with 79.9 ps of setup and 9.9 ps of hold slack after
-  3,019 hold buffers at clock-tree synthesis and 54 at global routing, and the transmit scheduler
-  with 3.6 ps and 10.2 ps after 287 and 663. The scheduler's setup slack is below the 10 ps margin,
-  which repair did not reach. Global routing with its repair took 37 minutes for the ingress and 48
-  for the scheduler at a machine load of 11 to 20. The two detailed routers took about 10.6 GB each,
-  which left too little memory for the CI run, so the scheduler was stopped 30 minutes into detailed
-  routing and the other six units were not started.
-- No part or glue run of the five units laid out in parts has been started.
-- The rows of the results table were checked before ``syn/pnr_check.tcl`` checked the supply, so
-  their supply connectivity has not been checked.
-- The top level is not laid out. Gate-level simulation is not part of ``make pnr``.
+- ``make pnr`` on commit 55fd50c for ``gfh_ingress`` and ``gfh_bfp_decomp``, on three cores each.
+- ``make pnr`` on commit 09a71ec, which has the power grid of the parts, for ``gfh_cmac`` (the part
+  of the beamformer and combiner), then ``gfh_time_base``, ``gfh_playout``, the glue runs of the
+  beamformer and combiner, ``gfh_egress`` and ``gfh_tx_sched``, two at a time. The state of these
+  runs is in the known issues of the README.
+- The earlier runs of the time base and the decompressor (commit 7ee049e, both passing) predate the
+  25 ps hold margin and the supply check, so they are not kept as results.
+- No run of the section tables, the UL capture, the CSR, the jitter buffer or the weight stores has
+  been started. The top level is not laid out. Gate-level simulation is not part of ``make pnr``.
