@@ -41,31 +41,54 @@ $(foreach unit,$(SYNTH_UNITS),$(call netlist,$(unit))):
 	@exit 1
 
 # TOP-LEVEL TEST ON THE NETLIST
-# Verilator cannot build the whole netlist here, so the units of GATE_UNITS run as netlists under
-# the RTL top and the others stay RTL. The two parameterized units must stay RTL, because a netlist
-# takes no parameters. The coverage module of the testbench looks into the RTL hierarchy and is left
-# out.
-GATE_UNITS ?= gfh_time_base gfh_csr gfh_ingress gfh_bfp_decomp gfh_playout gfh_egress gfh_tx_sched
+# Verilator could not inline several unit netlists in one build here, so each netlist is verilated
+# on its own as a hierarchical block. With GATE_WHOLE = 1 the glue netlist of gfh_top and every unit
+# netlist replace the RTL. Otherwise the units of GATE_UNITS run as netlists under the RTL top, and
+# the two parameterized units stay RTL, because a netlist takes no parameters. The coverage module
+# of the testbench looks into the RTL hierarchy and is left out.
+GATE_WHOLE ?= 0
+GATE_UNITS ?= gfh_time_base gfh_csr gfh_ingress gfh_bfp_decomp gfh_dl_beamformer gfh_ul_combiner \
+	gfh_playout gfh_egress gfh_tx_sched
 empty :=
 space := $(empty) $(empty)
 RTL_LISTS := $(addprefix rtl/,$(filter-out -F,$(shell cat rtl/gfh.f)))
 RTL_FILES := $(foreach list,$(RTL_LISTS),$(addprefix $(dir $(list)),$(shell cat $(list))))
+ifeq ($(GATE_WHOLE),1)
+GATE_BLOCKS := $(SYNTH_UNITS)
+GATE_DUT := $(filter %_pkg.sv,$(RTL_FILES)) $(GATE_NETLISTS)
+else
+GATE_BLOCKS := $(GATE_UNITS)
 UNIT_RTL := $(shell grep -l -E '^module ($(subst $(space),|,$(strip $(GATE_UNITS))))\b' $(RTL_FILES))
-GATE_TB := dv/model/gfh_model_pkg.sv $(filter-out $(UNIT_RTL),$(RTL_FILES)) $(wildcard dv/tb/*_pkg.sv) \
+GATE_DUT := $(filter-out $(UNIT_RTL),$(RTL_FILES)) $(foreach unit,$(GATE_UNITS),$(call netlist,$(unit)))
+endif
+GATE_TB := dv/model/gfh_model_pkg.sv $(wildcard dv/tb/*_pkg.sv) \
 	$(filter-out $(wildcard dv/tb/*_pkg.sv) dv/tb/gfh_tb_cover.sv,$(wildcard dv/tb/*.sv))
-GATE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	--timescale 1ps/1ps --x-assign unique --x-initial unique --build-jobs $(JOBS) \
-	--output-split-cfuncs 1000 -CFLAGS -std=c11 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -Idv/model
+GATE_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	--timescale 1ps/1ps --x-assign unique --x-initial unique --build-jobs $(JOBS) --hierarchical \
+	--output-split-cfuncs 1000 -CFLAGS -std=c11 -Idv/model
+GATE_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O1
 
-$(GATE_DIR)/top/Vtb_gate: $(foreach unit,$(GATE_UNITS),$(call netlist,$(unit))) $(GATE_TB) \
-		$(MACRO_MODELS) dv/gate/asap7_dff.v
+$(GATE_DIR)/top/hier.vlt: FORCE
 	mkdir -p $(dir $@)
-	/usr/bin/time -v -o $(GATE_DIR)/top/build_time.txt \
-		verilator $(GATE_FLAGS) -Mdir $(GATE_DIR)/top -o Vtb_gate $(GATE_TB) $(wildcard dv/model/*.c) \
-		$(foreach unit,$(GATE_UNITS),$(call netlist,$(unit))) $(COMB_CELLS) dv/gate/asap7_dff.v \
-		$(MACRO_MODELS) --top-module tb_top > $(GATE_DIR)/top/build.log 2>&1
+	{ echo '`verilator_config'; \
+	  $(foreach unit,$(GATE_BLOCKS),echo 'hier_block -module "$(unit)"';) } > $@.new
+	cmp -s $@.new $@ || mv $@.new $@
 
-.PHONY: gate gate-test gate-xcheck $(addprefix gate-test-,$(GATE_TESTS))
+# Verilator gives the wrapper and the makefile of a block as two targets of one rule, so a parallel
+# make verilates the block twice and compiles it while the second run rewrites it. The first call
+# therefore only writes the hierarchy makefile (MAKE=true), whose rules then get grouped targets.
+$(GATE_DIR)/top/Vtb_gate: $(GATE_DUT) $(GATE_TB) $(MACRO_MODELS) dv/gate/asap7_dff.v \
+		$(GATE_DIR)/top/hier.vlt
+	MAKE=true verilator $(GATE_FLAGS) -Mdir $(GATE_DIR)/top -o Vtb_gate $(GATE_DIR)/top/hier.vlt \
+		$(filter %_pkg.sv,$(GATE_DUT)) $(GATE_TB) $(filter-out %_pkg.sv,$(GATE_DUT)) \
+		$(wildcard dv/model/*.c) $(COMB_CELLS) dv/gate/asap7_dff.v $(MACRO_MODELS) \
+		--top-module tb_top > $(GATE_DIR)/top/build.log 2>&1
+	sed -i -E 's/^(\S+\.sv \S+\.mk):/\1 \&:/' $(GATE_DIR)/top/Vtb_top_hier.mk
+	/usr/bin/time -v -o $(GATE_DIR)/top/build_time.txt \
+		$(MAKE) -j $(JOBS) -C $(GATE_DIR)/top -f Vtb_top_hier.mk hier_build $(GATE_OPT) \
+		>> $(GATE_DIR)/top/build.log 2>&1
+
+.PHONY: gate gate-test gate-xcheck FORCE $(addprefix gate-test-,$(GATE_TESTS))
 gate: gate-test gate-xcheck
 
 gate-test: $(addprefix gate-test-,$(GATE_TESTS))
