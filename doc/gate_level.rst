@@ -41,92 +41,158 @@ with an unknown enable writes X. Verilator turns the X of the models into random
 Netlists of the runs
 --------------------
 
-The runs below use the netlists of ``make synth`` on the RTL of commit 5ef33b0 for nine unit runs and
-the glue, and the netlists of commit ab65dc8 for the other six unit runs. Synthesis is repeatable
-here. The time base, CSR, play-out, transmit scheduler and uplink capture netlists of commit 5ef33b0
-are the same as those of commit ab65dc8, line for line apart from the source-file attributes, and the
-ingress, decompressor and egress netlists are the same as those of commit 807789f.
+The gate-level runs sign off the RTL of commit ef64cf3. ``make synth`` was run for all 15 unit
+instances on commit 55fd50c, and the two section tables and the glue again on commit ef64cf3. The RTL
+of the other 13 units differs between the two commits only in the RAM wrappers, whose macro-shape
+function moved into ``gfh_ram_pkg``. The ingress netlist, synthesized again on commit ef64cf3 as a
+check, is the same as that of commit 55fd50c apart from the source-line attributes, and the glue
+netlist is the same byte for byte.
 
 .. list-table::
    :header-rows: 1
 
-   * - Netlist
-     - RTL commit
-     - Top-level tests
-     - X check
-   * - ``gfh_time_base``, ``gfh_csr``, ``gfh_ingress``, ``gfh_bfp_decomp``, ``gfh_playout``,
-       ``gfh_egress``, ``gfh_tx_sched``
-     - 5ef33b0
-     - netlist
-     - netlist
-   * - ``gfh_ul_capture``, ``gfh_dl_jb``, glue of ``gfh_top``
-     - 5ef33b0
-     - RTL
-     - netlist
-   * - ``gfh_sect_table``, ``gfh_sect_table_dl``, ``gfh_weight_store``, ``gfh_weight_store_ul``
-     - ab65dc8
-     - RTL
-     - netlist
-   * - ``gfh_dl_beamformer``, ``gfh_ul_combiner``
-     - ab65dc8
-     - RTL
-     - netlist
+   * - Run
+     - Netlists
+     - Commit of the netlists
+     - RTL of the other units
+     - Result
+   * - X check
+     - glue and all 15 unit runs
+     - ef64cf3 for the section tables and the glue, 55fd50c for the other 13 units
+     - none
+     - passes
+   * - ``dl_basic`` and ``ul_basic``
+     - the nine units of ``GATE_UNITS`` (below)
+     - 55fd50c
+     - ef64cf3
+     - both pass
+   * - ``dl_basic`` and ``ul_basic``
+     - the nine units of ``GATE_UNITS``
+     - 55fd50c
+     - 55fd50c
+     - both pass
+   * - ``dl_basic`` and ``ul_basic``
+     - ``gfh_dl_beamformer``, ``gfh_ul_combiner``
+     - 55fd50c
+     - 55fd50c
+     - both pass
 
-The RTL of the section tables and weight stores has changed since commit ab65dc8 only in the package
-(sizes of the reduced layout runs, which full-size synthesis does not define) and in one cast of the
-section-table map index. The beamformer and combiner netlists of the X check have the earlier
-``gfh_cmac``, with two 16 × 8 partial multiplies per product. Commit 2aa9eb2 replaced it with a Booth
-multiplier and a carry-save tree, and no gate-level run has used that cell yet.
+Earlier runs passed the X check on netlists of commits 5ef33b0 and ab65dc8, and ``dl_basic`` and
+``ul_basic`` with seven units as netlists on commit 5ef33b0. The beamformer and combiner netlists of
+those runs had the earlier ``gfh_cmac``, with two 16 × 8 partial multiplies per product, so the runs
+above are the first at gate level of its Booth multiplier and carry-save tree.
 
 Top-level tests
 ---------------
 
-The first plan was the whole netlist under the glue. Verilator did not get through it here. Its
-front end grew to 9.9 GB and then spent more than 10 minutes in one loop of its module inlining step,
-where it was stopped. The jitter buffer alone (155,162 cells) sat in the same loop for minutes, and
-the CSR block alone (53,243 cells) took 100 s and 1.0 GB before any C++ was compiled.
-
-So ``make gate`` builds the RTL top with the units of ``GATE_UNITS`` as netlists and the others as
-RTL. By default these are the seven units that carry the downlink control path into the large storage
-and datapath units, and the uplink packets from the transmit scheduler to the MAC:
+``make gate`` builds the RTL top with the units of ``GATE_UNITS`` as netlists and the others as RTL.
+By default these are nine units, 403,411 cells or 40 % of the 1,008,492 cells of the synthesis
+table:
 
 - ``gfh_time_base`` (6,231 cells)
 - ``gfh_csr`` (53,243 cells)
 - ``gfh_ingress`` (24,515 cells)
 - ``gfh_bfp_decomp`` (12,833 cells)
+- ``gfh_dl_beamformer`` (114,431 cells)
+- ``gfh_ul_combiner`` (116,214 cells)
 - ``gfh_playout`` (21,662 cells)
 - ``gfh_egress`` (25,783 cells)
 - ``gfh_tx_sched`` (28,499 cells)
 
-That is 172,766 cells, 17 % of the 1,005,986 cells that the synthesis table gave when these netlists were made. The section tables and
-weight stores must stay RTL, because the top sets their parameters and a netlist takes none. The testbench is unchanged except
-that the coverage module, which looks into the RTL hierarchy, is left out. Runs start from random
-state as in ``make test``. ``make gate`` runs ``dl_basic`` and ``ul_basic`` (``GATE_TESTS``), so that
-both directions pass through netlists.
+They carry the downlink from the MAC through the decompressor, and from the play-out scheduler through
+the beamformer to the radio, and the uplink from the radio through the combiner and from the transmit
+scheduler to the MAC. The section tables and weight stores must stay RTL in this build, because the
+top sets their parameters and a netlist takes none. The jitter buffer and uplink capture can be added
+to ``GATE_UNITS`` but were not tried. The testbench is unchanged except that the coverage module,
+which looks into the RTL hierarchy, is left out. Runs start from random state as in ``make test``.
+``make gate`` runs ``dl_basic`` and ``ul_basic`` (``GATE_TESTS``), so that both directions pass
+through netlists, and both compare every output with the C model.
+
+Every netlist is verilated on its own as a hierarchical block (``--hierarchical``, with a
+``hier_block`` line for each netlist in a generated ``.vlt`` file). A flat build of seven netlists
+took 52 minutes, 38 of them in Verilator's conversion to C++, and a flat build of the whole netlist
+was stopped after more than 10 minutes in the module inlining step with 9.9 GB. As blocks, the
+beamformer and combiner each verilate in 6 to 8 minutes with 2.8 to 3.4 GB, and each block is
+compiled on its own. Verilator 5.052 gives a block's wrapper and its makefile as two targets of one
+make rule, so a parallel make verilated the beamformer twice and compiled it while the second run
+rewrote it, and the compiler stopped with a bus error. ``syn/gate.mk`` therefore lets the first
+Verilator call only write the makefiles, rewrites the rule with grouped targets and then runs make
+itself. ``JOBS`` sets how many blocks are verilated and compiled at once, and each Verilator run
+takes about 3 GB, so the runs below used ``JOBS=2`` or one job.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - Netlists
      - Result
      - Core cycles
      - Processor time
      - Wall time
    * - ``dl_basic``, seed 11
+     - nine units, RTL of ef64cf3
      - passes
      - 116,093
-     - 75.0 s
-     - 1 min 58 s
+     - 130.4 s
+     - 2 min 11 s
    * - ``ul_basic``, seed 31
+     - nine units, RTL of ef64cf3
      - passes
-     - 157,900
-     - 86.6 s
-     - 2 min 12 s
+     - 157,862
+     - 239.4 s
+     - 4 min 1 s
+   * - ``dl_basic``, seed 11
+     - beamformer and combiner
+     - passes
+     - 116,093
+     - 59.2 s
+     - 2 min 58 s
+   * - ``ul_basic``, seed 31
+     - beamformer and combiner
+     - passes
+     - 157,862
+     - 81.0 s
+     - 3 min 46 s
+   * - ``dl_basic``, seed 11
+     - nine units, RTL of 55fd50c
+     - passes
+     - 116,093
+     - 93.2 s
+     - 1 min 34 s
+   * - ``ul_basic``, seed 31
+     - nine units, RTL of 55fd50c
+     - passes
+     - 157,862
+     - 117.2 s
+     - 1 min 57 s
 
-The build of the seven netlists took 52 min 31 s with a peak of 3.1 GB, on two jobs. Verilator gives
-87 s for elaboration, 38 min for the conversion to C++ and 12 min for the C++ compilation, against about 4 minutes for the whole RTL build. The tests ran at 1,500 to 1,800 core
-cycles per processor second. Wall times are from a shared machine with a load of 14 to 18 on 8
-cores.
+The build on the RTL of commit ef64cf3 started from an empty folder and took 27 min 13 s on two
+jobs, with at most 3.5 GB in one process. For 7 minutes of it every process of the machine was
+stopped for another measurement. On commit 55fd50c the build with the beamformer and combiner took
+31 min 26 s on two jobs with at most 2.9 GB in one process, including the rebuild after the failure
+above. The build with the nine netlists on that commit was stopped three times when free memory fell
+under 4 GB and once to go from one job to two, and make took it up again each time where it had
+stopped. The tests ran at 660 to 1,960 core cycles per processor second, and wall times are from a
+shared machine with layout runs and other builds beside them.
+
+Whole netlist in Verilator
+--------------------------
+
+We tried the whole netlist once in the same hierarchical build, on the netlists of commit 55fd50c:
+the glue netlist of ``gfh_top`` with all 15 unit netlists as blocks under the top-level testbench
+(``GATE_WHOLE=1``). It did not get past its first step here. Verilator passes every source file to
+every block's run, so each run reads the whole netlist of 1,007,783 cells and the cell models before
+it drops the modules that it does not need. The first call, which only reads the design and writes
+the makefiles, grew to 8.7 GB within 2 minutes and was stopped when free memory fell under 4 GB
+beside the layout runs. For comparison, with the nine netlists of ``GATE_UNITS`` the same call took
+77 s and 3.8 GB, and every block run needed 2.6 to 3.4 GB, the 6,231-cell time base included. Each
+of the 16 runs of the whole design would therefore need about 9 GB or more, one after the other.
+
+A flat build with module inlining off (``-fno-inline``) was not tried, because it reads and
+elaborates the whole netlist in one process as well, which took 9.9 GB before the inlining step in
+the earlier flat attempt. A build that gives each unit only its own netlist and the cell models, one
+Verilator library per unit linked under the top, could avoid reading the whole design in every run,
+and was not tried either.
 
 Faults found
 ------------
@@ -178,22 +244,18 @@ edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
    * - ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``
      - known
 
-The check passes on the netlists of the table above, and every control output is known after reset.
-The Icarus build took 5 min 40 s with a peak of 11.1 GB, and the run took 5 min 10 s with 3.8 GB, on the
-same shared machine.
+The check passes on the netlists of commit ef64cf3 (table above), and every control output is known
+after reset. The Icarus build took 3 min 46 s with a peak of 10.8 GB, and the run took 3 min 49 s
+with 3.7 GB, beside the Verilator build of the top-level tests. An earlier Icarus build peaked at
+11.1 GB, so about 11 GB must be free for it.
 
 Not run
 -------
 
-- The whole netlist in Verilator, for the reasons above. Icarus runs it at about one core cycle per
-  second (282 core cycles in 4 min 51 s from X), so a top-level test there would take more than a
-  day.
-- No test ran with the section tables, jitter buffer, weight stores, beamformer, combiner or uplink
-  capture as netlists. A build with ``gfh_ul_capture`` (106,673 cells) added to ``GATE_UNITS`` was not
-  tried, because the seven-unit build already took 52 minutes.
-- The beamformer and combiner netlists of commit 2aa9eb2 were synthesized but not simulated at gate
-  level, and the section tables and weight stores were not synthesized again after commit ab65dc8
-  (table above).
+- The whole netlist in Verilator (above). Icarus runs it at about one core cycle per second (282 core
+  cycles in 4 min 51 s from X), so a top-level test there would take more than a day.
+- No top-level test ran with the section tables, jitter buffer, weight stores or uplink capture as
+  netlists. They took part in the X check only.
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
 - No timing was simulated. The netlists have no delays, and no SDF was annotated.
 - The X check covers the start from power-up only, with both resets together.

@@ -147,21 +147,19 @@ the RTL.
 Results
 -------
 
-The figures below are from ``make synth`` on four commits. The time base, CSR, ingress,
-decompressor, jitter buffer, play-out, uplink capture, transmit scheduler and egress rows are from
-commit 5ef33b0. The two section tables are from commit ee7bd66, after the layer test and the hold of
-the queue pops at a carrier change, and the worst path of both runs from ``i_cons_slot`` through
-``car_cfg_for_slot`` into the stream size registers, not through a pop decision. The downlink weight store is from commit a664880, where it gave
-the same figures as on commit ab65dc8. The
-uplink weight store row is from commit ab65dc8 and was not run again, because its RTL has changed
-since only in the package (sizes of the reduced layout runs). The beamformer and combiner rows are from commit
-2aa9eb2 (below), and a second run of both units on that commit gave the same figures. A complete run
-of the 15 units took 90 minutes on two cores on commit ab65dc8. On commit 5ef33b0 the nine units
-took about 100 minutes on two cores, with the machine at a load of 14 to 18 on 8 cores. The time
-base, CSR, play-out, uplink capture and transmit scheduler netlists of the two commits are the same
-apart from source-file attributes. Setup is at WC and hold at BC. A slack is the worst over the unit
-in picoseconds, and the hold column gives the MAC clock in parentheses where a unit has one. Cells
-are the mapped Yosys count, macros included, before the fan-out buffers.
+The figures below are from ``make synth`` on the RTL of commit ef64cf3. Every unit except the two
+section tables was synthesized on commit 55fd50c, whose RTL of these units differs from that of
+commit ef64cf3 only in the RAM wrappers, where the macro-shape function moved into ``gfh_ram_pkg``.
+The ingress netlist, synthesized again on commit ef64cf3, is the same as that of commit 55fd50c apart
+from the source-line attributes. The run of all 15 units on commit 55fd50c took 1 h 53 min on two
+jobs beside two layout runs, with at most 2.2 GB in one process, and gave every figure of the earlier
+runs again. The two section tables are from commit ee7bd66, after the layer test and the hold of the
+queue pops at a carrier change, and the worst path of both runs from ``i_cons_slot`` through
+``car_cfg_for_slot`` into the stream size registers, not through a pop decision. A second run of
+both tables on commit ef64cf3 took 17 min 31 s and gave the same figures. Setup is at WC and hold at
+BC. A slack is the worst over the unit in picoseconds, and the hold column gives the MAC clock in
+parentheses where a unit has one. Cells are the mapped Yosys count, macros included, before the
+fan-out buffers.
 
 .. list-table::
    :header-rows: 1
@@ -297,13 +295,13 @@ are the mapped Yosys count, macros included, before the fan-out buffers.
 
 The 15 runs add up to 1,008,492 cells, one run for every unit instance of the top level.
 
-The beamformer and combiner rows are from a run of these two units alone on commit 2aa9eb2, which
-builds the multiplies of ``gfh_cmac`` from radix-4 Booth partial products and a carry-save tree. Both
-units now meet setup. On commit ab65dc8, where each multiply was split into two 16 × 8 partial
-multiplies, they failed by 49.3 ps and 24.4 ps, inside the partial multiply of one cell, with 127,328 and 131,591 cells. The worst paths of the cell are now
-the stage-2 add of sum and carry into ``prod_r``. Stage 1, from the operand registers through the
-partial products and the compressor tree to ``partial_sum_r`` and ``partial_carry_r``, has 725.9 ps
-to spare in the beamformer and 724.2 ps in the combiner.
+Since commit 2aa9eb2, ``gfh_cmac`` builds its multiplies from radix-4 Booth partial products and a
+carry-save tree, and both units meet setup. On commit ab65dc8, where each multiply was split into two
+16 × 8 partial multiplies, they failed by 49.3 ps and 24.4 ps, inside the partial multiply of one
+cell, with 127,328 and 131,591 cells. The worst paths of the cell are now the stage-2 add of sum and
+carry into ``prod_r``. Stage 1, from the operand registers through the partial products and the
+compressor tree to ``partial_sum_r`` and ``partial_carry_r``, has 725.9 ps to spare in the
+beamformer and 724.2 ps in the combiner.
 
 .. list-table::
    :header-rows: 1

@@ -150,10 +150,11 @@ queue, so the part after it was run again on the fixed commit.
   slack 25.5 ps and 32.1 ps at the fast corner (the decompressor on a commit before its byte-lane
   fix). The ingress fails hold at the fast corner by 5.6 ps, and the other runs have not finished
   (see the known issues and `doc/layout.rst`).
-- `make gate` runs `dl_basic` and `ul_basic` in Verilator with seven units as netlists (time base,
-  CSR, ingress, decompressor, play-out, transmit scheduler, egress) and both pass, and the X check
-  of the whole netlist in Icarus passes: every control output is known after a reset from X. Both
-  checks failed at first and found two RTL faults, now fixed (`doc/gate_level.rst`).
+- `make gate` runs `dl_basic` and `ul_basic` in Verilator with nine units as netlists (time base,
+  CSR, ingress, decompressor, beamformer, combiner, play-out, transmit scheduler, egress), each
+  verilated on its own as a hierarchical block, and both pass on the RTL of commit ef64cf3. The X
+  check of the whole netlist of that commit in Icarus passes: every control output is known after a
+  reset from X. Earlier runs of both checks found two RTL faults, now fixed (`doc/gate_level.rst`).
 
 ## Known issues
 
@@ -180,12 +181,11 @@ queue, so the part after it was run again on the fixed commit.
   inputs, on nets that fan out unbuffered to the eight lanes. Placement buffers such nets, but no
   layout has shown it yet.
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
-- The uplink weight store was last synthesized on commit ab65dc8, before the package changes for the
-  reduced sizes, and `make sta-top` was last run on netlists of that commit.
-- The gate-level top-level tests run 7 of the 15 units as netlists, because Verilator could not build
-  the whole netlist here. The X check used netlists of commit ab65dc8 for the section tables, weight
-  stores, beamformer and combiner, so the new multiplier and the range test at the table have not
-  been simulated at gate level.
+- `make sta-top` was last run on netlists of commit ab65dc8.
+- The gate-level top-level tests run 9 of the 15 units as netlists. The whole netlist under the
+  testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
+  cells in every block run, and its first step alone passed 8.7 GB beside the layout runs, while a
+  flat build had earlier stopped in module inlining at 9.9 GB (`doc/gate_level.rst`).
 - At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
   core cycles before the reset was seen, is counted in `TX_FRAMES` although the MAC may not have
   received it whole. Only the counter is affected.
