@@ -126,10 +126,12 @@ synth:
 sta-top:
 	$(MAKE) -j 2 -f syn/synth.mk BUILD=$(BUILD) sta-top
 
-# One top-level test and the X check from reset on the netlists of make synth, outside CI
+# One top-level test and the X check from reset on the netlists of make synth, outside CI. Each
+# hierarchical block of the netlist build takes about 3 GB, so two run at a time by default.
+GATE_JOBS ?= 2
 .PHONY: gate
 gate:
-	$(MAKE) -k -f syn/gate.mk BUILD=$(BUILD) JOBS=$(JOBS)
+	$(MAKE) -k -f syn/gate.mk BUILD=$(BUILD) JOBS=$(GATE_JOBS)
 
 # Layout of every unit on ASAP7, two at a time, outside CI
 .PHONY: pnr
