@@ -1249,9 +1249,12 @@ figure of ``full_load`` cannot reach its bound of 23,000 bytes. The burst check 
 
 The release rules that lie outside the tests are not all met:
 
-- ``make synth`` meets setup in every unit, but the section tables and weight stores were last
-  synthesized on commit ab65dc8, before the range test at the table and other later RTL changes.
-- ``make pnr`` has finished 2 of the unit layouts (time base and decompressor, both of commit
-  7ee049e, before the decompressor fix of the gate-level runs), and the top level is not laid out.
-- The gate-level top-level tests run 7 of the 15 units as netlists, and the X check used older
-  netlists of the section tables, weight stores, beamformer and combiner.
+- ``make synth`` meets setup in every unit on the netlists of commit ef64cf3 (the section tables)
+  and 55fd50c (the other units, whose RTL is unchanged up to ef64cf3).
+- ``make pnr`` has a passing layout of the decompressor only. The ingress misses hold by 1.2 ps after
+  two runs, the runs of the multiply-accumulate part, the time base and the play-out had not ended
+  when this was written, the other runs were not started, and the top level is not laid out (see
+  the layout note).
+- ``make gate`` passes ``dl_basic`` and ``ul_basic`` with 9 of the 15 units as netlists, the
+  beamformer and combiner among them, and the X check of the whole netlist. The whole netlist did
+  not build in Verilator here (see the gate-level note).
