@@ -145,11 +145,11 @@ queue, so the part after it was run again on the fixed commit.
   reduced sizes of `GFH_LAYOUT_REDUCED` (2 layers, 24 PRBs, 512 beams, 12-bit counters), the
   beamformer, combiner, both section tables and the UL capture in parts at full size (each part of
   at most 30,496 cells on its own and the rest of the unit around the parts' abstract views), and
-  the other six units whole at full size. The time base and the decompressor pass every check: all
-  nets routed, no router violation, setup slack 762.9 ps and 591.4 ps at the slow corner and hold
-  slack 25.5 ps and 32.1 ps at the fast corner (the decompressor on a commit before its byte-lane
-  fix). The ingress fails hold at the fast corner by 5.6 ps, and the other runs have not finished
-  (see the known issues and `doc/layout.rst`).
+  the other six units whole at full size. Every run is checked for routing, router violations,
+  timing at both corners, port delays and supply connectivity. The decompressor passes every check
+  (setup slack 441.8 ps at the slow corner, hold slack 48.4 ps at the fast corner). The ingress
+  misses hold by 1.2 ps after two runs, and the other runs have not finished or not started (see
+  the known issues and `doc/layout.rst`).
 - `make gate` runs `dl_basic` and `ul_basic` in Verilator with nine units as netlists (time base,
   CSR, ingress, decompressor, beamformer, combiner, play-out, transmit scheduler, egress), each
   verilated on its own as a hierarchical block, and both pass on the RTL of commit ef64cf3. The X
@@ -165,22 +165,38 @@ queue, so the part after it was run again on the fixed commit.
   targets side by side, has not been timed yet.
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
-- Layout is not complete, so release 1.0 is not declared. `gfh_time_base` passes. `gfh_bfp_decomp`
-  passed on commit 7ee049e, before its byte-lane fix, and must be laid out again. `gfh_ingress`
-  (first finished run) fails hold at the fast corner by 5.6 ps on 8 RAM-macro input pins, because
-  the clock tree reaches the macros' clock pins over a long net (200 ps of wire delay), and meets
-  every other check (setup 137.5 ps, no router violation, all nets routed). `gfh_tx_sched` finished
-  global routing without a violation (setup 3.6 ps, below the 10 ps repair margin, hold 10.2 ps) and
-  was stopped in detailed routing, because its router and the ingress's took 10.6 GB each and left
-  no memory for the CI run. The other units and parts were not started. The top level is not laid
-  out.
-- The parts of the five units laid out in parts get their supply only through the glue run's power
-  grid, which connects macro supply pins on M4 and M5, while a part's own grid has its pins on M6.
-  `make pnr` checks signal nets only, so an unconnected part supply would not be found.
+- Layout is not complete, so release 1.0 is not declared. `gfh_bfp_decomp` passes on commit 55fd50c,
+  whose RTL for it is unchanged since. The layouts of the multiply-accumulate part `gfh_cmac`, the
+  time base and the play-out had not ended when this was written, and the glue runs of the
+  beamformer and combiner, the egress and the transmit scheduler wait behind them in `make pnr`.
+  The section tables, UL capture, CSR, jitter buffer and weight stores have not been started, and
+  the top level is not laid out.
+- `gfh_ingress` misses hold at the fast corner after two layout runs: by 5.6 ps on 8 RAM-macro pins
+  with a 10 ps hold margin, and by 1.2 ps on 2 write-enable pins of one register-file macro with
+  25 ps (the best figure, commit 55fd50c). Every other check passes (setup 107.1 ps). The clock tree
+  reaches the macros' clock pins over a long net (193 ps of wire delay), and detailed routing takes
+  back the hold repair. The fix belongs in the clock tree of the macros and has not been made.
+- Parts route their signals on M2 to M6 only, so that the glue run can reach their M6 supply pins
+  from M7. This was shown on a small trial design, and no part of the block has yet been placed in
+  a glue run.
 - Before placement the glue run of the UL section table misses setup by 187 ps at the lanes' list
   inputs, on nets that fan out unbuffered to the eight lanes. Placement buffers such nets, but no
   layout has shown it yet.
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
+- A DL section accepted into the table before a `CAR_CFG` change shrinks its carrier or removes its
+  layer for the section's slot (possible only after a backward time step, as in the accepted rounds
+  of `dl_pop_race`) keeps its allocation. When its
+  symbol plays, its PRBs past the new size or of the removed layer are neither played nor counted
+  `MISSING`, although a time step that passes over the symbol counts them missing. This breaks the
+  rule that every PRB named by a section is delivered once or counted missing, and the specification
+  does not yet say what happens. The model agrees with the block, so the tests that make such a
+  section pass with these counts.
+- The C model tests a section's width again when it leaves its record queue, while the
+  specification tests the width only as the section enters the table's checks. No test changes a
+  width while a section waits in its queue, so no test shows the difference.
+- The specification does not give the cycle, observable at the ports, in which the UL section table
+  follows a time step. `ul_pop_race` measures it (3 cycles after `TIME_CYCLE` shows the step) and
+  sweeps around the measured cycle.
 - `make sta-top` was last run on netlists of commit ab65dc8.
 - The gate-level top-level tests run 9 of the 15 units as netlists. The whole netlist under the
   testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
