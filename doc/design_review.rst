@@ -251,3 +251,31 @@ shows that the behaviour holds.
        so the registered size is current in every cycle a record can leave. The specification gives
        the rule in terms of the cycle of ``PREADY`` and how a testbench finds the take cycle.
      - ``dl_pop_race`` (offsets −3 to +3 cycles and −40), ``ul_pop_race``
+   * - The multiply-accumulate cell was rebuilt from Booth partial products, a carry-save tree and a
+       sign-correction constant, and that netlist had never been simulated, while the X check used
+       older netlists of six units.
+     - medium
+     - The gate-level tests verilate each unit netlist as a hierarchical block, so the beamformer and
+       combiner run as netlists beside seven other units. Every netlist used is that of the final
+       RTL commit. No difference between RTL and netlist was found.
+     - ``make gate`` (``dl_basic``, ``ul_basic`` bit-exact, X check of the whole netlist)
+   * - A glue layout placed its parts as macros whose supply pins sit on M6, while the glue grid
+       connected macro supply pins on M4 and M5 only, and ``make pnr`` checked signal nets only, so
+       the parts could stay unpowered unnoticed.
+     - high
+     - Parts route signals up to M6, glue runs add M7 stripes with vias onto the parts' M6 pins, and
+       the layout check runs ``check_power_grid`` on both supply nets and fails on any supply pin off
+       its net, in every run.
+     - ``make pnr`` (check of every run), a trial design that passes and fails the check on purpose
+   * - The test command ran its six targets one after another, so the cores sat idle during the
+       12 to 20 minutes in which the 40-slot run ran alone.
+     - low
+     - ``make ci`` starts the 40-slot run first and runs the other targets beside it, coverage and
+       mutants at the lowest priority. Each target still fails the command on its own failure.
+     - ``.ci/run`` timed on a clean clone (README, "CI time")
+   * - The two RAM wrappers repeated the macro-shape selection, and the constant functions of
+       ``gfh_cmac`` had no coverage exclusion.
+     - low
+     - One function of ``gfh_ram_pkg`` serves both wrappers, with byte-identical netlists before and
+       after. The constant functions are excluded with their reason.
+     - ``make elab``, ``make coverage``
