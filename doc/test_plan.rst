@@ -684,7 +684,7 @@ to the target.
      - Branches
      - ``?:`` arms
    * - ``bf``
-     - 151 of 167, 90.4%
+     - 151 of 151, 100%
      - 52 of 52, 100%
      - 6 of 6
    * - ``common``
@@ -712,9 +712,9 @@ to the target.
      - 157 of 157, 100%
      - 36 of 38
    * - ``sect``
-     - 334 of 334, 100%
-     - 111 of 111, 100%
-     - 32 of 32
+     - 356 of 356, 100%
+     - 117 of 117, 100%
+     - 34 of 34
    * - ``time``
      - 79 of 79, 100%
      - 22 of 22, 100%
@@ -732,13 +732,14 @@ to the target.
      - 111 of 111, 100%
      - 14 of 14
    * - total
-     - 3,512 of 3,535, 99.3%
-     - 1,359 of 1,365, 99.6%
-     - 250 of 256, 97.7%
+     - 3,534 of 3,541, 99.8%
+     - 1,365 of 1,371, 99.6%
+     - 252 of 258, 97.7%
 
-The 25 exclusions remove 28 points, each with its reason in ``dv/coverage_waivers.txt``:
+The 33 exclusions remove 36 points, each with its reason in ``dv/coverage_waivers.txt``:
 
-- 8 points of the constant functions of ``gfh_const_mult``, which run only at elaboration;
+- 16 points of the constant functions of ``gfh_const_mult`` and ``gfh_cmac``, which run only at
+  elaboration;
 - 8 ``default`` items of state and mode cases whose registers are reset and only take listed values;
 - 6 ``if`` arms that end in ``return``, which Verilator 5.052 never counts;
 - 4 arms of assertion-only code and of a guard that an assertion rules out;
@@ -756,17 +757,11 @@ frames spaced as on a 25GbE line, so ``c_dl_cplane_queue_full``, ``c_ul_cplane_q
 ``c_count_cplane_drop`` and ``c_count_ul_cplane_drop`` were not hit. That test now sends its frames
 back to back and fails when no section is dropped.
 
-The run of ``make coverage`` in the test command on a clean clone of commit aa53b6e passed with 88
-runs: 99.3% of lines (3,512 of 3,535) and 99.6% of branches (1,359 of 1,365) after 25 exclusions of
-28 points, and 160 of 161 cover points hit. ``c_count_ul_rej_range`` is now hit by
-``ul_range_step``, and ``c_tx_queue_full`` stays excluded with its reason in
-``dv/coverage_waivers.txt``. The 16 lines of ``bf`` that are not hit are the constant functions of
-``gfh_cmac``, which shape its compressor tree and run only at elaboration. They were excluded after
-that run, as those of ``gfh_const_mult`` are. The coverage data of the ``bf`` testbench alone shows
-the 8 exclusions each matching one point that is never hit, and the whole run has not been repeated
-since. The run before, on commit 83f0586 with 76 runs, gave 99.8%
-of lines and 99.6% of branches. Every run above shared an 8-core machine
-with other work.
+The table is from ``make coverage`` in the run of ``.ci/run`` on a clean clone of commit 2393c0b,
+with 92 runs: 99.8% of lines (3,534 of 3,541) and 99.6% of branches (1,365 of 1,371) after 33
+exclusions of 36 points, and 160 of 161 cover points hit. ``c_tx_queue_full`` stays excluded with
+its reason in ``dv/coverage_waivers.txt``. The earlier run on commit aa53b6e gave 99.3% of lines,
+because the constant functions of ``gfh_cmac`` were not yet excluded.
 
 Formal proofs
 -------------

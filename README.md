@@ -112,27 +112,24 @@ port, as the shaper does.
 | Shaper bound, rate and bucket fixed | proved by k-induction (k = 8) | `make formal` |
 | Shaper grant rule with the bucket and rate written at run time | proved by k-induction (k = 8) | `make formal` |
 | Egress sequence IDs through cuts and resets | proved by k-induction (k = 12) | `make formal` |
-| Line and branch coverage over `rtl/` | 99.3% of lines (3,512 of 3,535) and 99.6% of branches (1,359 of 1,365) after 25 listed exclusions, 160 of 161 cover points hit and 1 excluded with its reason | `make coverage` |
+| Line and branch coverage over `rtl/` | 99.8% of lines (3,534 of 3,541) and 99.6% of branches (1,365 of 1,371) after 33 listed exclusions, 160 of 161 cover points hit and 1 excluded with its reason | `make coverage` |
 | Mutants | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
 
 Per-unit coverage, the cover points and every mutant row's outcome are in `doc/test_plan.rst`.
 
 ### CI time
 
-The test command was timed on this machine, which was shared with layout runs and other builds
-throughout, so the figures are upper bounds of an idle machine.
-
 | Run | Cores | Wall time | CPU time |
 |---|---|---|---|
-| `.ci/run` on a clean clone of commit aa53b6e, empty `HOME`, 83 top-level tests | 8 (`JOBS=8`), load 6 to 16, beside one layout and one synthesis run | 63.3 min | not measured |
-| `.ci/run` on a clean clone of commit 83f0586, empty `HOME` | 6 of 8 (`JOBS=6`), load 7 to 15 | 53.7 min | 116.1 min |
-| whole test command, commit 7ee049e with coverage and mutants added | 8 (`JOBS=8`), load 12 to 24 | 78.5 min | 118.3 min |
+| `.ci/run` (`make ci`) on a clean clone of commit 2393c0b, empty `HOME`, 87 top-level tests | 8 (`JOBS=8`), layout runs stopped throughout, gate-level runs of 2 cores beside it for about 12 of its minutes | 30.5 min | 175.5 min |
+| `.ci/run` on a clean clone of commit 83f0586, targets one after another | 6 of 8 (`JOBS=6`), load 7 to 15 | 53.7 min | 116.1 min |
 | lint, elab, test and coverage, commit 66e1d53, pinned to 2 cores | 2 (`JOBS=2`) | 48.3 min | 90.0 min |
 | formal and mutants, commit 1bdf9a8, pinned to 2 cores | 2 (`JOBS=2`) | 19.7 min | 37.2 min |
 
-On 2 cores the six targets took 68.0 minutes in two parts on two commits. The 2-core run of commit
-66e1d53 failed in `make coverage`, because that commit's C-plane queue test no longer filled the
-queue, so the part after it was run again on the fixed commit.
+The first run is the only one of the current command. Its six targets all passed, and its CPU time
+is that of `.ci/run` and everything it started. `make ci` has not been timed on 2 cores, where
+coverage and the mutants wait for `make test`, so it should take about as long as the two older
+2-core runs together (68.0 minutes).
 
 ### Synthesis, layout and gate level
 
@@ -158,11 +155,9 @@ queue, so the part after it was run again on the fixed commit.
 
 ## Known issues
 
-- The 30-minute aim for CI on 8 cores is missed on this shared machine: the whole test command took
-  53.7 minutes on 6 cores, 78.5 minutes on 8 cores and, with 12 more tests, 63.3 minutes on 8 cores
-  beside a layout, with CPU times of 116 and 118 minutes in the first two runs (see "CI time"). The mutants now build at -O1 and the coverage build runs three builds at a time, which
-  cut the mutant run from 70.7 to 44.6 minutes of processor time. `make ci`, which runs the six
-  targets side by side, has not been timed yet.
+- The 30-minute aim for CI on 8 cores is missed by half a minute: `.ci/run` took 30.5 minutes on
+  8 cores with the layout runs stopped, while gate-level runs used 2 cores for about 12 of those
+  minutes (see "CI time").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
 - Layout is not complete, so release 1.0 is not declared. `gfh_bfp_decomp` passes on commit 55fd50c,
