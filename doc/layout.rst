@@ -283,8 +283,7 @@ run counts one cell for each black box.
 
 For the parts and glue runs, the following was run.
 
-- Only the flow's synthesis step has been run, on commit 5ef33b0. No part or glue run has been
-  placed or routed, so none of them has a row in the results below. The ``gfh_cmac`` count is that
+- The counts above are from the flow's synthesis step on commit 5ef33b0. The ``gfh_cmac`` count is that
   of the cell before its multiplies were rebuilt from Booth partial products. The rebuilt cell
   gave 6,861 cells in a synthesis run of the flow on its own, on commit 2aa9eb2.
 - A glue run was synthesized up to the netlist of Yosys, because the next step of the flow links
@@ -307,7 +306,8 @@ For the parts and glue runs, the following was run.
 - To see the check itself fail on open part supplies, we removed the 32 vias from the M7 stripes
   onto the part pins in a copy of the final glue design. The check then lists the VDD and VSS pins
   of both parts as open and their 16 M6 pin stripes as floating, 20 supply opens in all, and fails.
-- No part or glue run of the block has been laid out with this grid.
+- Of the part and glue runs of the block, only ``gfh_cmac`` has been laid out with this grid (see
+  "Results"). No glue run has been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -409,12 +409,28 @@ the largest peak of any step. Every row was checked by ``syn/pnr_check.tcl`` wit
      - 157 min
      - 11.7 GB
      - fails hold
+   * - ``gfh_cmac`` (part)
+     - 09a71ec
+     - 8,015
+     - 1,016
+     - 43.7 %
+     - 481.5
+     - 33.5
+     - 0
+     - 0
+     - 0
+     - 31 min
+     - 3.0 GB
+     - pass
 
-Both runs were made with ``make pnr`` in a clone of commit 55fd50c, whose only later changes to
-their RTL are the move of the RAM wrappers' shape selection into a package, which leaves the
-synthesized netlists byte for byte the same, so the rows stand for the current RTL. The supply check
-was added to ``syn/pnr_check.tcl`` after the flows had started and was run on their final designs.
-No TNS is given because it is 0.0 in both runs. Every port has its minimum and maximum delay.
+The first two runs were made with ``make pnr`` in a clone of commit 55fd50c, whose only later
+changes to their RTL are the move of the RAM wrappers' shape selection into a package, which leaves
+the synthesized netlists byte for byte the same, so the rows stand for the current RTL. The supply
+check was added to ``syn/pnr_check.tcl`` after those flows had started and was run on their final
+designs. The ``gfh_cmac`` run was made with ``make pnr`` in a clone of commit 09a71ec, with the part
+settings (signals up to M6) and the check of that commit, and its RTL has not changed since. It also
+wrote the abstract views that the glue runs of the beamformer and combiner take. No TNS is given
+because it is 0.0 in every run. Every port has its minimum and maximum delay.
 
 The decompressor's reset port ``i_rst_n`` has 540.0 ps of setup and 57.9 ps of hold slack. The
 ingress's ``i_rst_n`` has 485.6 ps and 116.8 ps, and ``i_mac_rst_n`` 1,318.8 ps and 48.4 ps. Its
@@ -441,7 +457,7 @@ What was run
 
 - ``make pnr`` on commit 55fd50c for ``gfh_ingress`` and ``gfh_bfp_decomp``, on three cores each.
 - ``make pnr`` on commit 09a71ec, which has the power grid of the parts, for ``gfh_cmac`` (the part
-  of the beamformer and combiner), then ``gfh_time_base``, ``gfh_playout``, the glue runs of the
+  of the beamformer and combiner, finished), then ``gfh_time_base``, ``gfh_playout``, the glue runs of the
   beamformer and combiner, ``gfh_egress`` and ``gfh_tx_sched``, two at a time. The state of these
   runs is in the known issues of the README.
 - The earlier runs of the time base and the decompressor (commit 7ee049e, both passing) predate the

@@ -1246,8 +1246,8 @@ The release rules that lie outside the tests are not all met:
 
 - ``make synth`` meets setup in every unit on the netlists of commit ef64cf3 (the section tables)
   and 55fd50c (the other units, whose RTL is unchanged up to ef64cf3).
-- ``make pnr`` has a passing layout of the decompressor only. The ingress misses hold by 1.2 ps after
-  two runs, the runs of the multiply-accumulate part, the time base and the play-out had not ended
+- ``make pnr`` has passing layouts of the decompressor and of ``gfh_cmac``. The ingress misses hold by 1.2 ps after
+  two runs, the multiply-accumulate part passes, the time base and the play-out had not ended
   when this was written, the other runs were not started, and the top level is not laid out (see
   the layout note).
 - ``make gate`` passes ``dl_basic`` and ``ul_basic`` with 9 of the 15 units as netlists, the

@@ -143,8 +143,9 @@ coverage and the mutants wait for `make test`, so it should take about as long a
   beamformer, combiner, both section tables and the UL capture in parts at full size (each part of
   at most 30,496 cells on its own and the rest of the unit around the parts' abstract views), and
   the other six units whole at full size. Every run is checked for routing, router violations,
-  timing at both corners, port delays and supply connectivity. The decompressor passes every check
-  (setup slack 441.8 ps at the slow corner, hold slack 48.4 ps at the fast corner). The ingress
+  timing at both corners, port delays and supply connectivity. The decompressor and the
+  multiply-accumulate part of the beamformer and combiner pass every check (setup slack 441.8 ps and
+  481.5 ps at the slow corner, hold slack 48.4 ps and 33.5 ps at the fast corner). The ingress
   misses hold by 1.2 ps after two runs, and the other runs have not finished or not started (see
   the known issues and `doc/layout.rst`).
 - `make gate` runs `dl_basic` and `ul_basic` in Verilator with nine units as netlists (time base,
@@ -160,9 +161,9 @@ coverage and the mutants wait for `make test`, so it should take about as long a
   minutes (see "CI time").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
-- Layout is not complete, so release 1.0 is not declared. `gfh_bfp_decomp` passes on commit 55fd50c,
-  whose RTL for it is unchanged since. The layouts of the multiply-accumulate part `gfh_cmac`, the
-  time base and the play-out had not ended when this was written, and the glue runs of the
+- Layout is not complete, so release 1.0 is not declared. `gfh_bfp_decomp` passes on commit 55fd50c
+  and the part `gfh_cmac` on commit 09a71ec, whose RTL is unchanged since. The layouts of the time
+  base and the play-out had not ended when this was written, and the glue runs of the
   beamformer and combiner, the egress and the transmit scheduler wait behind them in `make pnr`.
   The section tables, UL capture, CSR, jitter buffer and weight stores have not been started, and
   the top level is not laid out.
