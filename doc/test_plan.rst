@@ -1246,10 +1246,10 @@ The release rules that lie outside the tests are not all met:
 
 - ``make synth`` meets setup in every unit on the netlists of commit ef64cf3 (the section tables)
   and 55fd50c (the other units, whose RTL is unchanged up to ef64cf3).
-- ``make pnr`` has passing layouts of the decompressor and of ``gfh_cmac``. The ingress misses hold by 1.2 ps after
-  two runs, the multiply-accumulate part passes, the time base and the play-out had not ended
-  when this was written, the other runs were not started, and the top level is not laid out (see
-  the layout note).
+- ``make pnr`` has passing layouts of the decompressor and of the part ``gfh_cmac``. The ingress
+  misses hold by 1.2 ps after two runs, the time base and the play-out had not ended when this was
+  written, the other runs were not started, and the top level is not laid out (see the layout
+  note).
 - ``make gate`` passes ``dl_basic`` and ``ul_basic`` with 9 of the 15 units as netlists, the
   beamformer and combiner among them, and the X check of the whole netlist. The whole netlist did
   not build in Verilator here (see the gate-level note).
