@@ -238,12 +238,13 @@ module gfh_tb_env;
     return seq;
   endfunction
 
-  // C-plane section; width follows the carrier's width for the slot unless given
-  task automatic send_cplane(int dir, int c, int layer, int slot, int start_sym, int num_sym,
-                             int section_id, int start_prb, int num_prb, int beam, int gap = 0,
-                             int width = -1);
+  // C-plane frame of one section, not yet sent; width follows the carrier's width for the slot
+  // unless given
+  function automatic rx_frame cplane_frame(int dir, int c, int layer, int slot, int start_sym,
+                                           int num_sym, int section_id, int start_prb,
+                                           int num_prb, int beam, int gap = 0, int width = -1,
+                                           bit to_model = 1);
     bit [127:0] hdr;
-    rx_frame frame;
     int stream;
     bytes_t no_payload;
     /*verilator no_inline_task*/
@@ -265,8 +266,16 @@ module gfh_tb_env;
         width,
         beam
     );
-    frame = new(encode_frame(hdr, no_payload), gap);
-    tb_top.u_mac.send(frame);
+    cplane_frame = new(encode_frame(hdr, no_payload), gap, 0, to_model);
+  endfunction
+
+  // C-plane section
+  task automatic send_cplane(int dir, int c, int layer, int slot, int start_sym, int num_sym,
+                             int section_id, int start_prb, int num_prb, int beam, int gap = 0,
+                             int width = -1);
+    /*verilator no_inline_task*/
+    tb_top.u_mac.send(cplane_frame(dir, c, layer, slot, start_sym, num_sym, section_id, start_prb,
+                                   num_prb, beam, gap, width));
   endtask
 
   // DL U-plane message with fresh samples for a PRB range of one symbol

@@ -75,26 +75,9 @@ module gfh_tb_tests_layer_cut;
   task automatic send_section(output rx_frame frame, input int dir, int layer, int slot,
                               int start_sym, int num_sym, int section_id, int start_prb,
                               int num_prb, bit to_model);
-    bit [127:0] hdr;
-    bytes_t no_payload;
     /*verilator no_inline_task*/
-    hdr = make_hdr(
-        dir == M_DL ? MSG_DL_C : MSG_UL_C,
-        0,
-        layer,
-        tb_top.u_env.take_seq(
-            dir == M_DL ? PLANE_DL_C : PLANE_UL_C, layer
-        ),
-        slot,
-        start_sym,
-        num_sym,
-        section_id,
-        start_prb,
-        num_prb,
-        WIDTH,
-        beams[layer]
-    );
-    frame = new(encode_frame(hdr, no_payload), 0, 0, to_model);
+    frame = tb_top.u_env.cplane_frame(dir, 0, layer, slot, start_sym, num_sym, section_id,
+                                      start_prb, num_prb, beams[layer], 0, WIDTH, to_model);
     tb_top.u_mac.send(frame);
   endtask
 

@@ -165,28 +165,9 @@ module gfh_tb_tests_pop_race;
   function automatic rx_frame cplane(int dir, int layer, int slot, int start_sym, int num_sym,
                                      int section_id, int start_prb, int num_prb, int beam,
                                      bit to_model);
-    bit [127:0] hdr;
-    bytes_t no_payload;
-    rx_frame frame;
     /*verilator no_inline_task*/
-    hdr = make_hdr(
-        dir == M_DL ? MSG_DL_C : MSG_UL_C,
-        0,
-        layer,
-        tb_top.u_env.take_seq(
-            dir == M_DL ? PLANE_DL_C : PLANE_UL_C, layer
-        ),
-        slot,
-        start_sym,
-        num_sym,
-        section_id,
-        start_prb,
-        num_prb,
-        car_at(0, slot).width,
-        beam
-    );
-    frame = new(encode_frame(hdr, no_payload), 0, 0, to_model);
-    return frame;
+    return tb_top.u_env.cplane_frame(dir, 0, layer, slot, start_sym, num_sym, section_id,
+                                     start_prb, num_prb, beam, 0, -1, to_model);
   endfunction
 
   // CAR_CFG0 write with PREADY planned in cycle ready_plan; returns the PREADY cycle
