@@ -44,18 +44,35 @@ set io_fraction 0.2
 set input_min 30
 set output_min 0
 
-set_input_delay -clock core_clk -max [expr { $io_fraction * $clk_period }] $core_inputs
-set_input_delay -clock core_clk -min $input_min $core_inputs
-set_output_delay -clock core_clk -max [expr { $io_fraction * $clk_period }] $core_outputs
-set_output_delay -clock core_clk -min $output_min $core_outputs
-
-if { [llength $mac_inputs] } {
-  set_input_delay -clock mac_clk -max [expr { $io_fraction * $mac_period }] $mac_inputs
-  set_input_delay -clock mac_clk -min $input_min $mac_inputs
+# A unit sits on the balanced clock tree of the top level, so the flops beyond its ports take the
+# clock as late as its own. Port delays are therefore counted from the clock pin of one flop of
+# the unit. That adds the insertion delay of the tree once it is built, and nothing while the clock
+# is ideal. A run without a flop in the domain keeps the clock edge.
+proc port_reference { clock } {
+  foreach pin [all_registers -edge_triggered -clock_pins -clock $clock] {
+    if { [string match DFF* [get_property [get_cells -of_objects $pin] ref_name]] } {
+      return [list -reference_pin $pin]
+    }
+  }
+  return {}
 }
-if { [llength $mac_outputs] } {
-  set_output_delay -clock mac_clk -max [expr { $io_fraction * $mac_period }] $mac_outputs
-  set_output_delay -clock mac_clk -min $output_min $mac_outputs
+
+proc port_delays { clock period inputs outputs } {
+  global io_fraction input_min output_min
+  set reference [port_reference $clock]
+  if { [llength $inputs] } {
+    set_input_delay -clock $clock {*}$reference -max [expr { $io_fraction * $period }] $inputs
+    set_input_delay -clock $clock {*}$reference -min $input_min $inputs
+  }
+  if { [llength $outputs] } {
+    set_output_delay -clock $clock {*}$reference -max [expr { $io_fraction * $period }] $outputs
+    set_output_delay -clock $clock {*}$reference -min $output_min $outputs
+  }
+}
+
+port_delays core_clk $clk_period $core_inputs $core_outputs
+if { [llength $mac_clock_port] } {
+  port_delays mac_clk $mac_period $mac_inputs $mac_outputs
 }
 
 # PORT DRIVE AND LOAD
