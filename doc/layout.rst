@@ -14,9 +14,9 @@ Flow
 ``build/pnr/<run>/``, with the same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``. A
 run is a whole unit of ``SYNTH_UNITS``, or, for the five units laid out in parts, one part or the
 glue run of the rest of the unit (see "Reduced sizes").
-At most two layouts run at once on the machine, each on two cores. A unit waits for one of the two
-lock files ``/tmp/gfh_pnr_slot1`` and ``/tmp/gfh_pnr_slot2``, so that other layout runs on the same
-machine share the limit.
+At most two layouts run at once on the machine, each on ``PNR_CORES`` cores (two by default). A
+unit waits for one of the two lock files ``/tmp/gfh_pnr_slot1`` and ``/tmp/gfh_pnr_slot2``, so that
+other layout runs on the same machine share the limit.
 
 - Units of up to 40,000 cells are laid out at full size.
 - Four units past 40,000 cells are laid out at the reduced sizes of the package, which
@@ -82,6 +82,18 @@ to the power grid (see "Units laid out in parts").
 The constraint file is the one of the synthesis runs, with no change for layout. Resets keep their
 ideal driver at the port, and the flow buffers them like any other high-fanout net. The check
 reports the setup and hold slack of the paths from every reset port apart, in ``pnr_timing.txt``.
+
+Port delays are counted from the clock pin of one flop of the run (``-reference_pin``), the first
+flop of the domain that the constraint file finds. At the top level every unit hangs on one balanced
+clock tree, so the flops that drive a unit's inputs and take its outputs see the clock as late as
+the unit's own flops. While the clock is ideal this adds nothing, and once the unit's tree is built
+it moves the ports' edges by the tree's insertion delay at that flop. Before this change the ports
+kept the ideal edge. The play-out then stopped in clock-tree synthesis (``make pnr``, commit
+09a71ec), where 2,848 paths from its inputs failed hold by up to 276 ps, because its flops take the
+clock several buffer stages after the port, and hold repair reached its buffer limit. The
+same edge also let input paths pass setup by the whole insertion delay. A flop that takes the clock
+later than the reference flop has that skew less hold margin on its input paths, as it would have at
+the top level against a flop of another unit.
 
 Reduced sizes
 -------------
