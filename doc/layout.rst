@@ -41,6 +41,7 @@ A unit passes when all of the following hold:
   extraction of the routed design, for every clock,
 - every port except a clock has both a minimum and a maximum delay in the constraints written by
   every stage of the flow, from synthesis to the final design.
+- no pin exceeds the maximum slew or capacitance of the library after extraction.
 
 Settings
 --------

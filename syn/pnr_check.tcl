@@ -106,7 +106,7 @@ foreach path $stage_sdcs {
   array unset bound
   foreach {line kind limit port} [regexp -all -line -inline \
     {^set_(input|output)_delay \S+ -clock \[get_clocks \{[^\}]+\}\]( -min| -max)? -add_delay\
-      \[get_ports \{([^\}]+)\}\]$} [read_text $path]] {
+      (?:-reference_pin \[get_pins \{[^\}]+\}\] )?\[get_ports \{([^\}]+)\}\]$} [read_text $path]] {
     set limit [string trim $limit]
     if { $limit eq "" } {
       set bound($port,-min) 1
@@ -224,18 +224,20 @@ foreach port [get_ports -quiet *rst_n] {
     [expr { $setup eq "" ? "none" : [format %.1f $setup] }] \
     [expr { $hold eq "" ? "none" : [format %.1f $hold] }]]
 }
+set slew_cap [expr { [sta::max_slew_violation_count] + [sta::max_capacitance_violation_count] }]
 puts $details "max slew violations [sta::max_slew_violation_count]"
 puts $details "max capacitance violations [sta::max_capacitance_violation_count]"
 close $details
 
 # SUMMARY LINE
 set pass [expr { $drc == 0 && $unrouted == 0 && $supply_open == 0 && $undelayed == 0 \
-  && $setup_wc >= 0 && $hold_bc >= 0 }]
+  && $setup_wc >= 0 && $hold_bc >= 0 && $slew_cap == 0 }]
 set line [format "%-20s %s cells %d macros %d area_um2 %.0f util_pct %.1f wns_wc_ps %.1f\
-  tns_wc_ps %.1f hold_bc_ps %.1f drc %d unrouted %d supply_open %d undelayed_ports %d run_min %.0f\
-  peak_gb %.1f" \
+  tns_wc_ps %.1f hold_bc_ps %.1f drc %d unrouted %d supply_open %d undelayed_ports %d\
+  slew_cap %d run_min %.0f peak_gb %.1f" \
   $unit [expr { $pass ? "PASS" : "FAIL" }] $cells $macros $area [expr { 100 * $utilization }] \
-  $setup_wc $tns_wc $hold_bc $drc $unrouted $supply_open $undelayed [expr { $seconds / 60 }] \
+  $setup_wc $tns_wc $hold_bc $drc $unrouted $supply_open $undelayed $slew_cap \
+  [expr { $seconds / 60 }] \
   [expr { $peak_kb / 1048576.0 }]]
 set summary [open $reports_dir/pnr_check.txt w]
 puts $summary $line
