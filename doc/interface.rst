@@ -36,9 +36,9 @@ asserted together for at least 16 cycles of each clock.
 - A reset of the MAC domain alone loses the beats held in the two clock-crossing FIFOs. An ingress frame
   cut by it is rolled back and counted in ``RX_RESET_LOSS``, and a frame held whole in the crossing FIFO
   is lost without a count. Egress frames that were not yet released stay in the egress store and are
-  sent after the reset. A frame that was released but not completed at the MAC port, including a cut
-  frame still being discarded, is lost and counted in ``TX_RESET_LOSS``. Egress sequence counters
-  restart at 0 after a MAC-domain reset only.
+  sent after the reset. A frame that was released but had not completed at the MAC port, including one
+  whose ``tlast`` beat waits for ``tready`` and a cut frame still being discarded, is lost and counted
+  in ``TX_RESET_LOSS``. Egress sequence counters restart at 0 after a MAC-domain reset only.
 - MAC RX takes a frame that starts in the first MAC cycle after a MAC-domain reset of at least 8 MAC
   cycles, provided the previous MAC-domain reset ended at least 16 MAC cycles before this one began.
   After a shorter reset, or one that follows the previous too closely, a frame that starts in the first
@@ -47,7 +47,8 @@ asserted together for at least 16 cycles of each clock.
   drops every frame that starts while the core side is in reset, and may drop one that starts in the
   first 12 MAC cycles after the core reset ends, while the core side completes its reset handshake.
   A MAC TX frame in progress is ended at once with ``tlast`` and ``tuser`` = 1, so the MAC discards
-  it, and its sequence ID is not used.
+  it, and its sequence ID is not used. A frame whose ``tlast`` beat is already on the port completes
+  normally and takes its sequence ID, but is not counted in ``TX_FRAMES`` (see "MAC TX counters").
 - No port accepts a transfer while the logic behind it is in reset. MAC RX beats are dropped, radio RX
   ``tready`` is low, APB ``PREADY`` is low, and radio TX and MAC TX present nothing.
 - After a core reset the block is unlocked. Every window is closed, so messages are dropped and
@@ -218,6 +219,31 @@ bounds to be covered, so the reset value of 2,000 ns is enough. ``tuser`` is 1 o
 a frame ended in this way or cut by a core-domain reset.
 
 MAC addresses are sent with address bits 47:40 as the first byte on the wire.
+
+MAC TX counters
+~~~~~~~~~~~~~~~
+
+A frame completes at the rising edge of ``i_mac_clk`` at which ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``,
+``i_mac_tx_tready`` and ``i_mac_rst_n`` are high and ``o_mac_tx_tuser`` is low. The frames that complete
+are exactly those that take a sequence ID, and ``TX_FRAMES`` counts them. Resets act on the count as
+follows:
+
+- A MAC-domain reset leaves ``TX_FRAMES`` as it is. A frame that completed before the reset is counted,
+  even when the reset starts in the next MAC cycle, and a frame whose ``tlast`` beat had not been taken
+  is not.
+- A core-domain reset clears ``TX_FRAMES``, and from then on only frames whose first beat is presented
+  after ``i_rst_n`` has risen are counted. A frame that was already on the port may still complete and
+  take its sequence ID, but it is not counted.
+- A reset of both domains acts as a core-domain reset.
+
+A completed frame is included in every ``TX_FRAMES`` read whose access phase begins 8 or more core
+cycles after the ``i_mac_clk`` edge at which it completed, and in no read whose access phase begins
+before that edge.
+
+Until the next core-domain reset, every frame released toward the MAC is counted exactly once: in
+``TX_FRAMES`` when it completes, in ``TX_DROP_RELEASE`` of its stream when the block ends it after a
+first beat that waited, or in ``TX_RESET_LOSS`` when a MAC-domain reset keeps it from completing. The
+frames lost to a MAC-domain reset have all been counted 64 core cycles after ``i_mac_rst_n`` rises.
 
 Radio ports
 ~~~~~~~~~~~

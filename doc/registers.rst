@@ -626,13 +626,14 @@ counted after the clear. Indices without a source read 0. Stream s is carrier ×
      - frames committed to the ingress store
    * - 17
      - ``TX_FRAMES``
-     - frames completed at the MAC TX port
+     - frames completed at the MAC TX port, as the interface specification defines them under
+       "MAC TX counters"
    * - 18
      - ``RX_RESET_LOSS``
      - ingress frames cut by a reset
    * - 19
      - ``TX_RESET_LOSS``
-     - egress frames cut by a reset
+     - released egress frames that a MAC-domain reset kept from completing
    * - 20
      - ``DL_REJ_RANGE``
      - DL sections rejected by the section table because their PRB range, layer or width does not
