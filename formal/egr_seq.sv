@@ -182,6 +182,7 @@ module gfh_egr_seq_formal
   logic                  tx_tlast;
   logic                  tx_tuser;
   logic                  cut;
+  logic [    DONE_W-1:0] done_gray;
 
   gfh_egr_mac_side u_mac_side (
       .i_mac_clk  (i_mac_clk),
@@ -196,7 +197,8 @@ module gfh_egr_seq_formal
       .o_tx_tlast (tx_tlast),
       .o_tx_tuser (tx_tuser),
       .i_tx_tready(i_tx_tready),
-      .o_cut      (cut)
+      .o_cut      (cut),
+      .o_done_gray(done_gray)
   );
 
 endmodule

@@ -12,8 +12,9 @@ on the MAC TX port, where the sequence ID is written in. It has four parts:
   frames with their length and deadline, the release check and the release into the crossing FIFO. It
   also tracks which released frames have left.
 - ``gfh_async_fifo`` (16 beats) carries 64-bit beats and a 9-bit sideband into the MAC domain.
-- ``gfh_egr_mac_side`` drives the MAC TX port from an output register, stamps the sequence ID and ends
-  a frame early, after a core reset or when its first beat has waited too long at the port.
+- ``gfh_egr_mac_side`` drives the MAC TX port from an output register, stamps the sequence ID, counts
+  the frames the MAC completes and ends a frame early, after a core reset or when its first beat has
+  waited too long at the port.
 
 Types and sizes shared by these modules are in ``gfh_egr_pkg``.
 
@@ -146,32 +147,55 @@ Departures and counters
 -----------------------
 
 The core side counts beats written into the crossing FIFO and beats reported by its synchronized read
-pointer. Each frame written whole keeps its end position and stream until the read position passes
-it, and then counts once, in ``TX_FRAMES`` or, if the MAC side cut it, in ``TX_DROP_RELEASE`` of its
-stream. The tracker holds at most three frames, since a release starts with at most 12 beats in the
-FIFO and every frame has at least 8.
+pointer. A beat counts as departed when the MAC side takes it from the FIFO into its output register,
+at most one beat before the MAC takes it.
+
+Frames are counted where the MAC takes them. The MAC side counts completed frames (a ``tlast`` taken
+without ``tuser`` while the MAC domain is out of reset) in a 2-bit Gray count, which the core side
+reads through ``gfh_sync2_bus``. Frames are at least 8 beats long, so the count moves at most once every
+8 MAC cycles and the faster core clock sees every step. Each frame written whole into the FIFO is
+tracked with its end position and stream, oldest first, and leaves the tracker once:
+
+- on a step of the completion count, counted in ``TX_FRAMES``;
+- when the read position passes its end after the MAC side cut it, counted in ``TX_DROP_RELEASE`` of
+  its stream;
+- when a MAC-domain reset ends while it is still tracked, counted in ``TX_RESET_LOSS``.
+
+A normal frame therefore stays tracked while its last beat waits at the port. A frame is released only
+after the MAC has taken the first beat of the frame in front, by which time the one before that has
+completed and its step has arrived, because the step takes one register less than the read pointer
+and leaves the MAC side at least one MAC cycle earlier. The tracker thus holds at most two frames.
+
+A count step with nothing tracked is dropped. Such steps only come after a core reset, while the
+MAC side's count is being cleared and before the FIFO has opened again.
+
+The step passes two synchronizer stages and the event register before it reaches ``o_cnt_inc``, and
+the counter bank registers the increment before it adds it. A frame is therefore in ``TX_FRAMES`` at
+the fifth core clock edge after the MAC clock edge that took its ``tlast``, or the sixth when a
+synchronizer stage resolves late, which the specification's bound of 8 cycles for a read covers.
 
 Each cut crosses to the core side as one pulse through ``gfh_pulse_sync``, registered once more there,
 and sets a pending flag that the next frame to leave the tracker takes. The pairing is exact because
 of the order of events in the MAC domain. The cut comes when the MAC takes the first beat, and at
-least 7 more beats are popped before the read pointer passes the end of that frame. The pointer passed
-the end of the frame in front at least 129 MAC cycles before the cut. Both margins are far above the
-few cycles by which the two synchronizer paths can differ. The pulse is ignored while no released
-frame is in flight or the MAC side is in reset, which removes the stray pulse a reset of either side
-can produce.
-
-A beat counts as departed when the MAC side takes it from the FIFO into its output register, at most
-one beat before the MAC takes it.
+least 7 more beats are popped before the read pointer passes the end of that frame. The frame in
+front completed at least 129 MAC cycles before the cut. Both margins are far above the few cycles by
+which the synchronizer paths can differ. The pulse is ignored while no released frame is in flight
+or the MAC side is in reset, which removes the stray pulse a reset of either side can produce.
 
 Resets
 ------
 
 MAC domain alone
   The FIFO's write side sees the read side's reset flag and holds. On the first cycle of the flag we
-  count every frame still tracked in the FIFO, plus the frame being released if any, in
-  ``TX_RESET_LOSS``. ``o_rel_drop`` reports their beats (written but not departed, plus those of the
-  current frame not yet written). The rest of a frame being released is skipped in the store. Frames
-  not yet released stay in the store and go out once the FIFO has restarted. Sequence counters
+  count the frame being released, if any, in ``TX_RESET_LOSS``, and ``o_rel_drop`` reports the beats
+  written but not departed plus those of that frame not yet written. The rest of a frame being
+  released is skipped in the store. The tracked frames wait for the flag to fall, and those still
+  tracked then are counted in ``TX_RESET_LOSS``. This includes a frame whose last beat waited at the
+  port. The wait is needed because the completion count has its own synchronizer, so the step of a
+  frame taken in the MAC cycle before the reset can arrive a few core cycles after the flag. The
+  flag stays up for at least the round trip of the FIFO's reset handshake, about 8 core cycles. The
+  MAC reset does not touch the completion count, because no frame can complete while it lasts.
+  Frames not yet released stay in the store and go out once the FIFO has restarted. Sequence counters
   restart at 0.
 
 Core domain alone
@@ -184,12 +208,17 @@ Core domain alone
   read-out of a cut frame ends the read-out, since the FIFO has dropped the rest of the frame, and the
   abort beat of that frame is already loaded.
 
+  The core's reset flag, as seen on the MAC side, clears the completion count and marks the beat on
+  the port as stale. The mark stays until the port is empty or a ``tlast`` is taken, and a frame that
+  completes under it is not counted, although it takes its sequence ID. It was released before the
+  core reset and is no longer tracked. A new frame can only be loaded once the port is empty or a
+  ``tlast`` is taken, so no frame that starts after the reset is marked. The steps of clearing the
+  count reach the core side before the FIFO's reset echo, and are dropped since nothing is tracked
+  yet.
+
 No grant, buffer grant or FIFO beat is accepted while the logic behind it is in reset.
 
-Two cases are counted as sent although the MAC may not have received them, both only at a MAC-domain
-reset: a frame whose last beat waits in the output register for ``tready``, and a frame whose last
-beat left within about three core cycles before the reset flag reached the core side. A cut frame
-still being read out at a MAC-domain reset counts in ``TX_RESET_LOSS`` rather than
+A cut frame still being read out at a MAC-domain reset counts in ``TX_RESET_LOSS`` rather than
 ``TX_DROP_RELEASE``.
 
 MAC stalls and the guard

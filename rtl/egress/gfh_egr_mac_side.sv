@@ -20,7 +20,8 @@ module gfh_egr_mac_side
     output logic                  o_tx_tuser,
     input  logic                  i_tx_tready,
 
-    output logic o_cut  // a frame was ended after its first beat
+    output logic              o_cut,       // a frame was ended after its first beat
+    output logic [DONE_W-1:0] o_done_gray  // frames completed at the port, Gray count
 );
 
   localparam int unsigned HIGH_LANE = 4;
@@ -122,6 +123,33 @@ module gfh_egr_mac_side
     end
   end
 
+  // COMPLETED FRAMES
+  // A MAC-domain reset takes no frame, so the count ignores it and a frame taken just before the
+  // reset still reaches the core side. The core side's reset clears the count, and a frame that was
+  // on the port when that reset was seen here is not counted, since the core has forgotten it.
+  logic              stale_r;  // the frame on the port was loaded before a core reset
+  logic              frame_done;
+  logic [DONE_W-1:0] done_bin_r;
+  logic [DONE_W-1:0] done_bin_nxt;
+
+  assign frame_done   = complete && i_mac_rst_n && !stale_r;
+  assign done_bin_nxt = done_bin_r + DONE_W'(frame_done);
+
+  always_ff @(posedge i_mac_clk) begin
+    if (i_core_rst) stale_r <= 1'b1;
+    else if (!i_mac_rst_n || !o_tx_tvalid || (i_tx_tready && o_tx_tlast)) stale_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_mac_clk) begin
+    if (i_core_rst) begin
+      done_bin_r  <= '0;
+      o_done_gray <= '0;
+    end else begin
+      done_bin_r  <= done_bin_nxt;
+      o_done_gray <= done_bin_nxt ^ (done_bin_nxt >> 1);
+    end
+  end
+
   // FIRST BEAT WAIT
   logic [WAIT_W-1:0] wait_r;  // MAC cycles the first beat has waited, held at the limit
   logic              wait_over;
@@ -169,6 +197,16 @@ module gfh_egr_mac_side
   a_user_at_last :
   assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n)
     o_tx_tvalid && o_tx_tuser |-> o_tx_tlast);
+
+  // The core side samples the Gray count faster than it can move, one step per frame.
+  a_done_apart :
+  assert property (@(posedge i_mac_clk) disable iff (i_core_rst) frame_done |=> !frame_done)
+  else $error("gfh_egr_mac_side: frames completed in back-to-back cycles");
+
+  a_done_stale :
+  assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n)
+    stale_r && !i_core_rst && o_tx_tvalid |-> !load_beat || (o_tx_tlast && i_tx_tready))
+  else $error("gfh_egr_mac_side: new frame loaded behind a beat from before the core reset");
 
   // The MAC keeps to its stall allowance once it has taken the first beat of a frame, which the
   // window guard covers.
@@ -226,10 +264,10 @@ module gfh_egr_mac_side
 
   // A frame that completes without the error flag carries, in the ID byte of its beat 2, one
   // more than the last completed frame of its stream, and 0 first after a MAC-domain reset.
-  logic [ NSTREAM-1:0][SEQ_W-1:0] id_expect_r;
-  logic [         3:0]            id_beat_r;  // beats of the frame on the port taken, saturating
-  logic                           id_high_r;  // the ID byte is in lane 4
-  logic [   SEQ_W-1:0]            id_seen_r;
+  logic [NSTREAM-1:0][SEQ_W-1:0] id_expect_r;
+  logic [        3:0]            id_beat_r;  // beats of the frame on the port taken, saturating
+  logic                          id_high_r;  // the ID byte is in lane 4
+  logic [  SEQ_W-1:0]            id_seen_r;
 
   always_ff @(posedge i_mac_clk) begin
     if (load_beat && i_xf_beat.stamp) id_high_r <= i_xf_beat.stamp_high;
@@ -249,8 +287,13 @@ module gfh_egr_mac_side
   assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n)
     o_tx_tvalid && i_tx_tready && o_tx_tlast && !o_tx_tuser |->
       (id_beat_r > 4'(STAMP_BEAT)) && (id_seen_r == id_expect_r[out_stream_r]))
-  else $error("gfh_egr_mac_side: ID %0d of stream %0d, expected %0d", id_seen_r, out_stream_r,
-              id_expect_r[out_stream_r]);
+  else
+    $error(
+        "gfh_egr_mac_side: ID %0d of stream %0d, expected %0d",
+        id_seen_r,
+        out_stream_r,
+        id_expect_r[out_stream_r]
+    );
 `endif
 
 endmodule

@@ -53,5 +53,6 @@ package gfh_egr_pkg;
   // MAC SIDE
   localparam int unsigned FIRST_WAIT_MAX = 128;  // first beat waiting, MAC cycles, before a cut
   localparam int unsigned MAC_STALL_MAX = 256;  // tready low after the first beat, MAC cycles
+  localparam int unsigned DONE_W = 2;  // Gray count of completed frames, to the core side
 
 endpackage

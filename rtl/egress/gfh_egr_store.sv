@@ -31,6 +31,7 @@ module gfh_egr_store
     input  logic      [           1:0] i_xf_read_inc,
     input  logic                       i_xf_peer_rst,
     input  logic                       i_xf_cut,       // MAC side ended a frame, synchronized
+    input  logic      [    DONE_W-1:0] i_xf_done,      // frames completed at the MAC, synchronized
 
     // EVENTS
     output logic                   o_late_drop,         // frame dropped by the release check
@@ -47,8 +48,9 @@ module gfh_egr_store
   localparam int unsigned SLOT_PTR_W = SLOT_IDX_W + 1;
   localparam int unsigned QUEUE_DEPTH = 2;  // store words read ahead of the crossing FIFO
   localparam int unsigned POS_W = 6;  // beat positions, well past the FIFO depth
-  // Frames whose last beat is in the crossing FIFO. A release starts with at most 12 beats
-  // there, which holds two frames at most, and the one being released makes three.
+  // Frames written whole into the crossing FIFO and not yet completed at the port. A frame is
+  // released once the MAC has taken the first beat of the frame in front, after the one before
+  // that has completed, so two are tracked at most besides the one being released.
   localparam int unsigned SENT_DEPTH = 4;
   localparam int unsigned SENT_IDX_W = $clog2(SENT_DEPTH);
   localparam int unsigned BEAT_BYTES = MAC_W / 8;
@@ -360,35 +362,53 @@ module gfh_egr_store
   end
 
   // DEPARTURE TRACKING
-  // Each frame written whole into the FIFO keeps its end position until the synchronized read
-  // pointer passes it, which counts the frame as sent, or as cut when the MAC side ended it. When
-  // the MAC side enters reset, the frames still waiting here and the one being written are lost,
-  // and so are their beats.
+  // Each frame written whole into the FIFO stays tracked until the MAC side reports it complete at
+  // the port, or until the synchronized read pointer passes its end if the MAC side cut it. When
+  // the MAC side enters reset, the frame being written and the beats not yet departed are lost at
+  // once. The tracked frames are counted lost only when the reset flag falls, because a frame that
+  // the MAC took just before the reset is reported through a synchronizer of its own and may arrive
+  // after the flag.
   logic [     POS_W-1:0] wpos_r;
   logic [     POS_W-1:0] dpos_r;
   logic [     POS_W-1:0] dpos_nxt;
-  logic [     POS_W-1:0] sent_end_r                               [SENT_DEPTH];
-  logic [  STREAM_W-1:0] sent_stream_r                            [SENT_DEPTH];
+  logic [     POS_W-1:0] sent_end_r                                       [SENT_DEPTH];
+  logic [  STREAM_W-1:0] sent_stream_r                                    [SENT_DEPTH];
   logic [SENT_IDX_W-1:0] sent_wr_r;
   logic [SENT_IDX_W-1:0] sent_rd_r;
   logic [  SENT_IDX_W:0] sent_count_r;
   logic [     POS_W-1:0] sent_gap;
-  logic                  sent_done;
+  logic                  sent_done;  // read pointer past the oldest frame
   logic                  sent_push;
+  logic                  sent_retire;
   logic                  peer_seen_r;
   logic                  mac_lost;
+  logic                  mac_back;
   logic [     POS_W-1:0] held_beats;  // written, not yet departed
-  logic [           1:0] lost_frames;
+  logic [           1:0] lost_tracked;
   logic [   BEATS_W-1:0] lost_beats;
+  logic [    DONE_W-1:0] done_seen_r;
+  logic                  frame_done;
+  logic                  cut_done;
 
-  assign dpos_nxt    = dpos_r + POS_W'(i_xf_read_inc);
-  assign sent_gap    = dpos_nxt - sent_end_r[sent_rd_r];
-  assign sent_done   = (sent_count_r != '0) && !sent_gap[POS_W-1];
-  assign sent_push   = xf_fire && beat_last;
-  assign mac_lost    = i_xf_peer_rst && !peer_seen_r;
-  assign lost_frames = 2'(sent_count_r) + 2'(rel_busy_r);
-  assign held_beats  = wpos_r - dpos_r;
-  assign lost_beats  = BEATS_W'(held_beats) + (rel_busy_r ? rel_beats_r : '0);
+  assign dpos_nxt     = dpos_r + POS_W'(i_xf_read_inc);
+  assign sent_gap     = dpos_nxt - sent_end_r[sent_rd_r];
+  assign sent_done    = (sent_count_r != '0) && !sent_gap[POS_W-1];
+  assign sent_push    = xf_fire && beat_last;
+  assign sent_retire  = frame_done || cut_done;
+  assign mac_lost     = i_xf_peer_rst && !peer_seen_r;
+  assign mac_back     = peer_seen_r && !i_xf_peer_rst;
+  assign lost_tracked = 2'(sent_count_r - (SENT_IDX_W + 1)'(sent_retire));
+  assign held_beats   = wpos_r - dpos_r;
+  assign lost_beats   = BEATS_W'(held_beats) + (rel_busy_r ? rel_beats_r : '0);
+
+  // A step of the completion count belongs to the oldest tracked frame. Steps seen with nothing
+  // tracked come from the MAC side's count being cleared after a core reset, and are dropped.
+  assign frame_done   = (i_xf_done != done_seen_r) && (sent_count_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) done_seen_r <= '0;
+    else done_seen_r <= i_xf_done;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -401,17 +421,22 @@ module gfh_egr_store
     end else begin
       peer_seen_r <= i_xf_peer_rst;
       if (mac_lost) begin
-        wpos_r       <= '0;
-        dpos_r       <= '0;
+        wpos_r <= '0;
+        dpos_r <= '0;
+      end else begin
+        wpos_r <= wpos_r + POS_W'(xf_fire);
+        dpos_r <= dpos_nxt;
+      end
+
+      if (mac_back) begin
         sent_wr_r    <= '0;
         sent_rd_r    <= '0;
         sent_count_r <= '0;
       end else begin
-        wpos_r <= wpos_r + POS_W'(xf_fire);
-        dpos_r <= dpos_nxt;
         if (sent_push) sent_wr_r <= sent_wr_r + 1'b1;
-        if (sent_done) sent_rd_r <= sent_rd_r + 1'b1;
-        sent_count_r <= sent_count_r + (SENT_IDX_W + 1)'(sent_push) - (SENT_IDX_W + 1)'(sent_done);
+        if (sent_retire) sent_rd_r <= sent_rd_r + 1'b1;
+        sent_count_r <= sent_count_r + (SENT_IDX_W + 1)'(sent_push) -
+            (SENT_IDX_W + 1)'(sent_retire);
       end
     end
   end
@@ -443,16 +468,15 @@ module gfh_egr_store
 
   // CUT FRAMES
   // The MAC side cuts a frame when the MAC takes its first beat, at least 7 beats before the read
-  // pointer can pass the end of the frame, and more than 128 MAC cycles after the pointer passed
-  // the end of the frame in front. A cut is therefore seen here after the frame in front has left
-  // the tracker and before its own frame leaves, so it belongs to the next frame to leave. Cuts
-  // count only while a released frame is in flight and the MAC side is out of reset, which ignores
-  // the stray pulse that a reset of either side can leave behind. The pulse is registered once so
-  // that the reset flag, which comes through its own synchronizer, is always seen first.
+  // pointer can pass the end of the frame, and more than 128 MAC cycles after the frame in front
+  // completed. A cut is therefore seen here after the frame in front has left the tracker and
+  // before its own frame leaves, so it belongs to the next frame to leave. Cuts count only while a
+  // released frame is in flight and the MAC side is out of reset, which ignores the stray pulse
+  // that a reset of either side can leave behind. The pulse is registered once so that the reset
+  // flag, which comes through its own synchronizer, is always seen first.
   logic cut_seen_r;
   logic cut_pend_r;  // the next frame to leave was cut
   logic cut_take;
-  logic cut_done;
 
   assign cut_take = cut_seen_r && !i_xf_peer_rst && ((sent_count_r != '0) || rel_busy_r);
   assign cut_done = sent_done && cut_pend_r;
@@ -478,11 +502,13 @@ module gfh_egr_store
       o_frame_cut   <= 1'b0;
       o_frames_lost <= '0;
     end else begin
-      o_late_drop   <= late_drop;
-      o_beats_drop  <= late_drop || (mac_lost && (lost_beats != '0));
-      o_frame_sent  <= sent_done && !cut_done && !mac_lost;
-      o_frame_cut   <= cut_done && !mac_lost;
-      o_frames_lost <= mac_lost ? lost_frames : '0;
+      o_late_drop  <= late_drop;
+      o_beats_drop <= late_drop || (mac_lost && (lost_beats != '0));
+      o_frame_sent <= frame_done;
+      o_frame_cut  <= cut_done && !mac_lost;
+      if (mac_lost) o_frames_lost <= 2'(rel_busy_r);
+      else if (mac_back) o_frames_lost <= lost_tracked;
+      else o_frames_lost <= '0;
     end
   end
 
@@ -527,8 +553,31 @@ module gfh_egr_store
 
   a_sent_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sent_push |-> (sent_count_r < (SENT_IDX_W + 1)'(SENT_DEPTH - 1)) || sent_done)
+    sent_push |-> (sent_count_r < (SENT_IDX_W + 1)'(SENT_DEPTH - 1)) || sent_retire)
   else $error("gfh_egr_store: more frames in the crossing FIFO than tracked");
+
+  // After a core reset the completion count may step while nothing is tracked, as it is cleared
+  // on the MAC side. From the first frame written on, every step is one frame that completed.
+  logic done_settled_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) done_settled_r <= 1'b0;
+    else if (sent_push) done_settled_r <= 1'b1;
+  end
+
+  a_done_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_settled_r |-> $onehot0(
+      i_xf_done ^ done_seen_r
+  ))
+  else $error("gfh_egr_store: completion count moved by more than one frame");
+
+  a_done_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_settled_r && (i_xf_done != done_seen_r) |-> frame_done && !cut_pend_r)
+  else $error("gfh_egr_store: frame completed at the MAC with no normal frame tracked");
+
+  a_retire_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(frame_done && cut_done))
+  else $error("gfh_egr_store: a frame completed and a cut frame left in one cycle");
 
   a_cut_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_take |-> !cut_pend_r && !sent_done)

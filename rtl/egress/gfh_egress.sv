@@ -72,6 +72,8 @@ module gfh_egress
   logic                        xf_rd_peer_rst;
   logic                        mac_cut;
   logic                        core_cut;
+  logic      [     DONE_W-1:0] mac_done_gray;
+  logic      [     DONE_W-1:0] core_done_gray;
 
   // STORE EVENTS
   logic                        late_drop;
@@ -134,6 +136,7 @@ module gfh_egress
       .i_xf_read_inc     (xf_wr_read_inc),
       .i_xf_peer_rst     (xf_wr_peer_rst),
       .i_xf_cut          (core_cut),
+      .i_xf_done         (core_done_gray),
       .o_late_drop       (late_drop),
       .o_late_stream     (late_stream),
       .o_beats_drop      (o_rel_drop),
@@ -177,7 +180,8 @@ module gfh_egress
       .o_tx_tlast (o_mac_tx_tlast),
       .o_tx_tuser (o_mac_tx_tuser),
       .i_tx_tready(i_mac_tx_tready),
-      .o_cut      (mac_cut)
+      .o_cut      (mac_cut),
+      .o_done_gray(mac_done_gray)
   );
 
   // Cuts are more than 128 MAC cycles apart, far more than the pulse synchronizer needs.
@@ -188,6 +192,15 @@ module gfh_egress
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
       .o_dst_pulse(core_cut)
+  );
+
+  gfh_sync2_bus #(
+      .WIDTH(DONE_W)
+  ) u_done_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (mac_done_gray),
+      .o_q    (core_done_gray)
   );
 
   // Egress uses the time and the Ethernet and guard settings only.

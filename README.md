@@ -198,9 +198,10 @@ coverage and the mutants wait for `make test`, so it should take about as long a
   testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
   cells in every block run, and its first step alone passed 8.7 GB beside the layout runs, while a
   flat build had earlier stopped in module inlining at 9.9 GB (`doc/gate_level.rst`).
-- At a MAC-domain reset, a frame whose last beat is still waiting at the MAC TX port, or left a few
-  core cycles before the reset was seen, is counted in `TX_FRAMES` although the MAC may not have
-  received it whole. Only the counter is affected.
+- `TX_FRAMES` counts the frames whose `tlast` the MAC takes, with the reset rules and read bound of
+  the specification's section "MAC TX counters", and a frame whose last beat waits at the port at a
+  MAC-domain reset now counts in `TX_RESET_LOSS`. No test yet compares either counter with that rule
+  across resets, so the rule is checked only by the assertions of the egress unit.
 - Back-to-back uplink frames of 13 beats (104 bytes) or fewer cannot fill the port when the MAC takes
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
   frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
