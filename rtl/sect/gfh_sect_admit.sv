@@ -66,12 +66,8 @@ module gfh_sect_admit
 
   always_comb begin
     s1_sched = i_car[s1_rec_r.stream[STREAM_W-1-:CAR_W]];
-    if (int'(s1_rec_r.stream[LAYER_W-1:0]) >= int'(s1_sched.old_cfg.layers)) begin
-      s1_sched.old_cfg.prb = '0;
-    end
-    if (int'(s1_rec_r.stream[LAYER_W-1:0]) >= int'(s1_sched.new_cfg.layers)) begin
-      s1_sched.new_cfg.prb = '0;
-    end
+    s1_sched.old_cfg.prb = stream_prb(s1_sched.old_cfg, s1_rec_r.stream[LAYER_W-1:0]);
+    s1_sched.new_cfg.prb = stream_prb(s1_sched.new_cfg, s1_rec_r.stream[LAYER_W-1:0]);
   end
 
   assign s1_car = car_cfg_for_slot(s1_sched, s1_rec_r.slot);

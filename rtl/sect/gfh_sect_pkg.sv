@@ -33,4 +33,13 @@ package gfh_sect_pkg;
     logic [BEAM_W-1:0] beam_id;
   } sect_rec_t;
 
+  // Stream size in a configuration, 0 where the stream's layer is off, so that one PRB compare
+  // also rejects a section of a removed layer
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [NPRB_W-1:0] stream_prb(input car_cfg_t cfg,
+                                                   input logic [LAYER_W-1:0] layer);
+    stream_prb = (int'(layer) < int'(cfg.layers)) ? cfg.prb : '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
 endpackage

@@ -85,12 +85,6 @@ module gfh_sect_table
   // Registered beside the consumer slot, so they pair with cons_slot_r and cons_next_r. A stream
   // whose layer is off in a slot gets size 0 there, so the one compare at the queue head covers
   // both the PRB range and the layer.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [NPRB_W-1:0] stream_prb(input car_cfg_t cfg, input int layer);
-    stream_prb = (int'(cfg.layers) > layer) ? cfg.prb : '0;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   // The layer gate is applied to both configurations of the schedule before the slot picks one,
   // so it stays off the path through the slot compare of car_cfg_for_slot.
   car_cfg_sched_t [NSTREAM-1:0]             stream_sched;
@@ -100,8 +94,8 @@ module gfh_sect_table
   always_comb begin
     for (int s = 0; s < NSTREAM; s++) begin
       stream_sched[s] = i_car[s/NLAYER];
-      stream_sched[s].old_cfg.prb = stream_prb(i_car[s/NLAYER].old_cfg, s % NLAYER);
-      stream_sched[s].new_cfg.prb = stream_prb(i_car[s/NLAYER].new_cfg, s % NLAYER);
+      stream_sched[s].old_cfg.prb = stream_prb(i_car[s/NLAYER].old_cfg, LAYER_W'(s % NLAYER));
+      stream_sched[s].new_cfg.prb = stream_prb(i_car[s/NLAYER].new_cfg, LAYER_W'(s % NLAYER));
     end
   end
 
@@ -366,8 +360,10 @@ module gfh_sect_table
 
   always_comb begin
     for (int s = 0; s < NSTREAM; s++) begin
-      cons_prb_now[s] = stream_prb(car_cfg_for_slot(i_car[s/NLAYER], cons_slot_r), s % NLAYER);
-      next_prb_now[s] = stream_prb(car_cfg_for_slot(i_car[s/NLAYER], cons_next_r), s % NLAYER);
+      cons_prb_now[s] =
+          stream_prb(car_cfg_for_slot(i_car[s/NLAYER], cons_slot_r), LAYER_W'(s % NLAYER));
+      next_prb_now[s] =
+          stream_prb(car_cfg_for_slot(i_car[s/NLAYER], cons_next_r), LAYER_W'(s % NLAYER));
     end
   end
 
