@@ -602,6 +602,20 @@ carrier 1's. For each PRB of the carrier and each layer l:
      - zero
      - 
 
+Play-out takes the configuration of the symbol's slot once, as the symbol starts, and visits PRBs
+0 to prb − 1 of each enabled carrier in the layers below its layers. A ``CAR_CFG`` write that changes a
+slot after sections of it have been accepted leaves those sections in the table with their whole
+allocation. Their PRBs that play-out does not visit are not played and are counted in ``MISSING`` of
+their stream, once per PRB. These are the PRBs at or past the new prb, those of a layer at or above
+the new layers, and every PRB of a carrier that the write disabled. Radio TX does not change, because
+such PRBs lie outside the packet or belong to a layer that contributes zero.
+
+The count is made once play-out has read the last PRB of the symbol from the ring, or as the symbol
+starts when neither carrier is enabled in its slot. Every PRB that the section table then holds as
+allocated for the symbol, in any layer of either carrier, and that play-out has neither played nor
+counted missing is added to ``MISSING`` of its stream. The count reaches the counter before the first
+beat of the next symbol played leaves radio TX.
+
 Every PRB named by an accepted section is therefore played exactly once or counted missing and
 zero-filled. Layers at or above the carrier's layers contribute zero. The weight of layer l for antenna
 a is word a of the row of the section's beam ID, in the weight bank selected for that slot. Each output
@@ -745,7 +759,8 @@ with. The change is pending until the time base has passed slot s_w + 2, and ``S
 carrier. A second ``CAR_CFG`` write to that carrier while its change is pending ends with ``PSLVERR``
 and changes nothing (reason ``CAR_PENDING``). Before the block locks, a ``CAR_CFG`` write applies at
 once and is never pending. The other registers apply as soon as their group is written. How a change
-meets a section that waits in the section table's record queue is given under "Sections".
+meets a section that waits in the section table's record queue is given under "Sections", and how it
+meets a section already in the table under "Play-out".
 
 Time steps
 ----------
@@ -754,8 +769,9 @@ On a time step every unit finishes the symbol it is playing or capturing.
 
 - Play-out moves its head to the first symbol whose play-out start is still ahead. It never moves back
   onto one of the last 6 symbols played, so after a small backward step it waits instead of playing a
-  symbol twice. Every symbol passed over counts its allocated PRBs as ``MISSING``, per stream, where
-  its slot is still in the section table. Ring slots that no longer map to the new head are emptied.
+  symbol twice. Every symbol passed over counts the PRBs allocated to it as ``MISSING``, per stream,
+  where its slot is still in the section table. Every layer of both carriers counts, whatever the
+  configuration of the slot. Ring slots that no longer map to the new head are emptied.
 - Section slots whose tags no longer match the consumer's slot or the next read as empty. Such a slot
   stays empty if a later step brings the consumer back to it, and only sections sent again fill it,
   while a slot whose tag still matches after the step keeps its sections, as one of the two does after
@@ -804,6 +820,10 @@ Where requests meet
    * - ``CAR_CFG`` write due to take effect in the cycle a queued section of that carrier would leave
        its record queue
      - the section leaves one cycle later and is tested against the new configuration
+   * - ``CAR_CFG`` write that shrinks a carrier, removes a layer or disables the carrier for a slot
+       that already holds accepted DL sections
+     - the sections keep their allocation, and their PRBs outside the new configuration are not
+       played and are counted in ``MISSING`` when their symbol has been read or is passed over
    * - ``CAR_CFG`` write to a carrier whose previous change has not yet taken effect
      - ``PSLVERR`` in the normal wait states, nothing changes but ``STATUS.REASON`` (14) and
        ``IRQ_STATUS.CAR_PENDING``
