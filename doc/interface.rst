@@ -552,6 +552,25 @@ The target leaves its queue 3 cycles before ``o_irq`` rises for the overlap. Whe
 is the first in its layer-symbols for that slot, the cycles it takes depend only on its symbols and
 PRBs, so rounds that send the same frames at the same times relative to both clocks give the same T.
 
+Time step against a queued UL section
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot test of a section is also made twice, as it enters the table's checks and again in cycle T
+as it leaves its record queue. Each uses the consumer's slot in effect in its cycle, and the first is
+made at least 8 cycles before T. The UL consumer's slot after a time step is in effect from cycle
+N + 2 on, where N is the first cycle in which "now" holds the stepped time:
+
+- T ≤ N + 1: the section's slot is tested against the consumer's slot before the step.
+- T ≥ N + 2: it is tested against the consumer's slot after the step.
+
+N is seen at the ports through ``TIME_CYCLE``, which returns "now" of the cycle before the one in
+which ``PREADY`` is high. The first read that returns the stepped time therefore has ``PREADY`` high
+in cycle N + 1.
+
+A slot that enters the UL table through the step needs one cycle to be taken up, so a section of
+that slot that is due to leave its queue in cycle N + 2 leaves in N + 3. Its outcome is the one that
+the rule gives for N + 2, and, as for a carrier change, either cycle can be taken as T.
+
 U-plane reception
 ~~~~~~~~~~~~~~~~~
 
