@@ -34,6 +34,26 @@ The fetch reports when the last ring word of the symbol has been read. The timel
 ``o_release``, moves the head on by one and remembers that position as the symbol after the last one
 played. ``o_cons_slot`` follows the head's slot.
 
+Played symbol count
+~~~~~~~~~~~~~~~~~~~
+
+A section accepted before a ``CAR_CFG`` write cut its slot keeps its whole allocation in the table,
+but play-out only visits the PRBs and layers of the new configuration. We count the rest as missing
+from two figures per stream instead of searching the table:
+
+- the fetch counts, per stream, the allocated PRBs of enabled layers that it reads (played or counted
+  missing), cleared at ``i_sym_go``,
+- in the ``o_release`` cycle and the one after, the timeline asks the ``ls`` port for the allocation
+  counts of carrier 0 and carrier 1 of the symbol, while ``o_cons_slot`` still holds its slot.
+
+When the counts return four cycles later, the difference for each stream goes to ``MISSING``. The
+fetch's figure is used only for a carrier enabled in the symbol, so a symbol with neither carrier
+enabled, which never starts the fetch, counts its whole allocation. The next ``i_sym_go`` comes at
+least six cycles after ``o_release``, after both counts have been taken. The difference is never
+negative because allocation bits are only added while the slot stays in the table, and the table's
+count includes a section from its first map word on. The cost is 72 counter bits in the fetch and
+two extra ``ls`` requests per symbol, which never meet a walk request.
+
 Rebase
 ~~~~~~
 
@@ -48,9 +68,9 @@ After lock, and after each time step once the symbol in progress has completed, 
    than 6 symbols plays the older symbols again.
 4. If the new head is ahead of the old one, the symbols in between are passed over. We walk them from
    the old head and, for each symbol in the two slots the section table holds (``o_cons_slot`` and the
-   next), request the allocation counts of both carriers on the ``ls`` port. The counts of enabled
-   layers are added to ``MISSING`` of their streams. The walk stops at the new head or past those two
-   slots, so it never takes more than 28 symbols.
+   next), request the allocation counts of both carriers on the ``ls`` port. The counts of every
+   layer are added to ``MISSING`` of their streams, whatever the slot's configuration. The walk stops
+   at the new head or past those two slots, so it never takes more than 28 symbols.
 5. ``o_rebase`` pulses with the new head, and ``o_cons_slot`` moves to its slot only now, after the
    counts have returned.
 
@@ -102,7 +122,8 @@ each layer's row.
 The valid bits returned with word 0 decide the whole PRB for each layer. A layer plays its samples when
 it is enabled, allocated and valid, and zero otherwise. An allocated PRB that is not valid counts one
 ``MISSING`` and a valid PRB that is not allocated counts one ``UNSCHEDULED``, both per stream and once
-per PRB. Disabled layers are neither played nor counted.
+per PRB. Disabled layers are neither played nor counted here, and the played symbol count takes
+their allocation.
 
 The beamformer sideband carries ``tuser`` and ``tlast``: symbol number in [7:4], antenna of lane 0
 (0 or 4) in [3:1], carrier in [0], and ``tlast`` on beat 23 of the last PRB of each carrier.

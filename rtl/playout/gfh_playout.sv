@@ -80,6 +80,7 @@ module gfh_playout
   logic      [ NSTREAM-1:0][NPRB_W-1:0] passed_missing;
   logic      [ NSTREAM-1:0]             prb_missing;
   logic      [ NSTREAM-1:0]             prb_unscheduled;
+  logic      [ NSTREAM-1:0][NPRB_W-1:0] prb_seen;
   logic      [         1:0]             underrun;
   logic      [  FIFO_W-1:0]             fifo_rd_data;
   logic                                 port_pop;
@@ -115,6 +116,7 @@ module gfh_playout
       .o_sym_num         (sym_num),
       .o_sym_cfg         (sym_cfg),
       .i_sym_done        (sym_done),
+      .i_seen            (prb_seen),
       .i_port_last       (port_last),
       .o_missing         (passed_missing),
       .o_underrun        (underrun)
@@ -153,7 +155,8 @@ module gfh_playout
       .o_bf_w       (o_bf_w),
       .o_bf_user    (o_bf_user),
       .o_missing    (prb_missing),
-      .o_unscheduled(prb_unscheduled)
+      .o_unscheduled(prb_unscheduled),
+      .o_seen       (prb_seen)
   );
 
   // OUTPUT FIFO

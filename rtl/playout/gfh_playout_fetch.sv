@@ -47,7 +47,8 @@ module gfh_playout_fetch
 
     // PRB EVENTS, PER STREAM
     output logic [NSTREAM-1:0] o_missing,
-    output logic [NSTREAM-1:0] o_unscheduled
+    output logic [NSTREAM-1:0] o_unscheduled,
+    output logic [NSTREAM-1:0][NPRB_W-1:0] o_seen  // allocated PRBs of the symbol read so far
 );
 
   // PRB PHASES, IN CYCLES AFTER THE LOOKUP REQUEST
@@ -94,6 +95,7 @@ module gfh_playout_fetch
   sect_entry_t [NLAYER-1:0] entry_r;
   logic [NLAYER-1:0][WEIGHT_ROW_W-1:0] next_row_r;
   logic [NLAYER-1:0] layer_on;
+  logic [NLAYER-1:0] alloc_on;  // allocated, layer enabled
   logic [NLAYER-1:0] lost;  // allocated, not received
   logic [NLAYER-1:0] stray;  // received, not allocated
   logic [NLAYER-1:0] ws_phase;
@@ -122,6 +124,7 @@ module gfh_playout_fetch
   logic sym_done_r;
   logic [NSTREAM-1:0] missing_r;
   logic [NSTREAM-1:0] unscheduled_r;
+  logic [NSTREAM-1:0][NPRB_W-1:0] seen_r;
 
   // SYMBOL PROGRESS
   assign next_last_prb = next_prb_r == PRB_W'(sym_cfg_r[next_car_r].prb - 1'b1);
@@ -271,8 +274,9 @@ module gfh_playout_fetch
 
   always_comb begin
     for (int l = 0; l < NLAYER; l++) begin
-      lost[l]  = layer_on[l] && entry_r[l].alloc && !i_rd_vbit[l];
-      stray[l] = layer_on[l] && !entry_r[l].alloc && i_rd_vbit[l];
+      alloc_on[l] = layer_on[l] && entry_r[l].alloc;
+      lost[l]     = alloc_on[l] && !i_rd_vbit[l];
+      stray[l]    = layer_on[l] && !entry_r[l].alloc && i_rd_vbit[l];
     end
   end
 
@@ -283,6 +287,21 @@ module gfh_playout_fetch
     end else begin
       missing_r     <= phase_r[LOAD_PHASE] ? NSTREAM'(lost) << (issue_car_r * NLAYER) : '0;
       unscheduled_r <= phase_r[LOAD_PHASE] ? NSTREAM'(stray) << (issue_car_r * NLAYER) : '0;
+    end
+  end
+
+  // ALLOCATED PRBS READ
+  // Played or counted missing, per stream. The timeline takes them from the table's count of the
+  // symbol once it has been read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) seen_r <= '0;
+    else if (i_sym_go) seen_r <= '0;
+    else if (phase_r[LOAD_PHASE]) begin
+      for (int l = 0; l < NLAYER; l++) begin
+        if (alloc_on[l]) begin
+          seen_r[{issue_car_r, LAYER_W'(l)}] <= seen_r[{issue_car_r, LAYER_W'(l)}] + 1'b1;
+        end
+      end
     end
   end
 
@@ -332,6 +351,7 @@ module gfh_playout_fetch
   assign o_sym_done = sym_done_r;
   assign o_missing = missing_r;
   assign o_unscheduled = unscheduled_r;
+  assign o_seen = seen_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -358,12 +378,8 @@ module gfh_playout_fetch
   else $error("gfh_playout_fetch: beat left the port without a credit");
 
   // Every allocated PRB of an enabled layer is played from the ring or counted missing, not both.
-  logic [NLAYER-1:0] alloc_on;
   logic [NLAYER-1:0] missing_layers;
-  always_comb begin
-    for (int l = 0; l < NLAYER; l++) alloc_on[l] = layer_on[l] && entry_r[l].alloc;
-    missing_layers = missing_r[NLAYER-1:0] | missing_r[NSTREAM-1:NLAYER];
-  end
+  assign missing_layers = missing_r[NLAYER-1:0] | missing_r[NSTREAM-1:NLAYER];
 
   a_prb_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -371,6 +387,14 @@ module gfh_playout_fetch
       alloc_on
   )) && ((play_r & missing_layers) == '0))
   else $error("gfh_playout_fetch: allocated PRB neither played nor counted missing");
+
+  // Each PRB adds at most one per stream
+  for (genvar l = 0; l < NLAYER; l++) begin : g_seen_check
+    a_seen_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r[LOAD_PHASE] |-> (int'(seen_r[{issue_car_r, LAYER_W'(l)}]) <= int'(issue_prb_r)))
+    else $error("gfh_playout_fetch: layer %0d read more allocated PRBs than PRBs issued", l);
+  end
 
   a_beat_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

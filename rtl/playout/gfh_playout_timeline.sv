@@ -39,6 +39,9 @@ module gfh_playout_timeline
     output car_cfg_t  [NCARRIER-1:0] o_sym_cfg,
     input  logic                     i_sym_done,
 
+    // ALLOCATED PRBS OF THE SYMBOL PLAYED OR COUNTED MISSING
+    input logic [NSTREAM-1:0][NPRB_W-1:0] i_seen,
+
     // RADIO PORT
     input logic i_port_last,  // tlast taken by the PHY
 
@@ -87,13 +90,6 @@ module gfh_playout_timeline
     wrap_period = (sum >= WIDE_W'(PERIOD_CYC)) ? time_t'(sum - WIDE_W'(PERIOD_CYC)) : time_t'(sum);
   endfunction
 
-  // The mantissa width plays no part in which layers are on
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [NLAYER-1:0] layer_mask(input car_cfg_t cfg);
-    for (int l = 0; l < NLAYER; l++) layer_mask[l] = (cfg.prb != '0) && (l < int'(cfg.layers));
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   function automatic logic [MUL_W-1:0] times_75_part(input slot_idx_t slot, input logic upper);
     times_75_part = upper ? (MUL_W'(slot) << 6) + (MUL_W'(slot) << 3) :
         (MUL_W'(slot) << 1) + MUL_W'(slot);
@@ -139,10 +135,11 @@ module gfh_playout_timeline
   logic [CAR_W-1:0] ls_car_r;
   slot_idx_t ls_slot_r;
   logic [SYM_W-1:0] ls_sym_r;
+  logic ls_seen_r;  // subtract what play-out read
+  logic tally_r;  // second carrier of a played symbol's count
   logic [SECT_LK_LAT-1:0] ls_pipe_r;
   logic [CAR_W-1:0] ls_pipe_car_r[SECT_LK_LAT];
-  logic [NLAYER-1:0] ls_pipe_on_r[SECT_LK_LAT];
-  logic [NLAYER-1:0] ls_on;
+  logic [SECT_LK_LAT-1:0] ls_pipe_seen_r;
   logic [NSTREAM-1:0][NPRB_W-1:0] missing_r;
 
   // START TIME
@@ -238,10 +235,12 @@ module gfh_playout_timeline
       go_r           <= 1'b0;
       boundary_r     <= 1'b0;
       ls_req_r       <= 1'b0;
+      tally_r        <= 1'b0;
     end else begin
       go_r       <= 1'b0;
       boundary_r <= 1'b0;
-      ls_req_r   <= 1'b0;
+      ls_req_r   <= (state_r == ST_DONE) || tally_r;
+      tally_r    <= state_r == ST_DONE;
       if (i_step) rebase_req_r <= 1'b1;
 
       unique case (state_r)
@@ -419,15 +418,30 @@ module gfh_playout_timeline
     end
   end
 
+  // PLAYED SYMBOL COUNT
+  // Once the last PRB of a symbol has been read, the allocation of each carrier is requested for
+  // it, and what play-out did not play or count missing is counted missing. These are PRBs that a
+  // carrier change took off a section after it was accepted. Both requests go out before the head
+  // moves, while the table still holds the symbol's slot.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ls_car_r  <= '0;
       ls_slot_r <= '0;
       ls_sym_r  <= '0;
+      ls_seen_r <= 1'b0;
+    end else if (state_r == ST_DONE) begin
+      ls_car_r  <= '0;
+      ls_slot_r <= head_slot_r;
+      ls_sym_r  <= head_sym_r;
+      ls_seen_r <= sym_cfg_r[0].prb != '0;
+    end else if (tally_r) begin
+      ls_car_r  <= CAR_W'(1);
+      ls_seen_r <= sym_cfg_r[1].prb != '0;
     end else if ((state_r == ST_WALK) && walk_on) begin
       ls_car_r  <= walk_car_r;
       ls_slot_r <= walk_slot_r;
       ls_sym_r  <= walk_sym_r;
+      ls_seen_r <= 1'b0;
     end
   end
 
@@ -436,20 +450,33 @@ module gfh_playout_timeline
   assign o_ls_slot = ls_slot_r;
   assign o_ls_sym = ls_sym_r;
 
-  // Layers enabled in the slot of the request, ready when the counts return
-  assign ls_on = layer_mask(car_cfg_for_slot(i_car[ls_car_r], ls_slot_r));
+  // COUNTS RETURNED
+  // Every layer counts, whatever the configuration of the slot, because a section that a carrier
+  // change has cut keeps its allocation in the table. The fetch keeps its counts until the next
+  // symbol starts, which is after both of them have been used.
+  logic [CAR_W-1:0] back_car;
+  logic [NLAYER-1:0][NPRB_W-1:0] seen;
+
+  assign back_car = ls_pipe_car_r[SECT_LK_LAT-1];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ls_pipe_r <= '0;
-    else ls_pipe_r <= {ls_pipe_r[SECT_LK_LAT-2:0], ls_req_r};
+    if (!i_rst_n) begin
+      ls_pipe_r      <= '0;
+      ls_pipe_seen_r <= '0;
+    end else begin
+      ls_pipe_r      <= {ls_pipe_r[SECT_LK_LAT-2:0], ls_req_r};
+      ls_pipe_seen_r <= {ls_pipe_seen_r[SECT_LK_LAT-2:0], ls_req_r && ls_seen_r};
+    end
   end
 
   always_ff @(posedge i_clk) begin
     ls_pipe_car_r[0] <= ls_car_r;
-    ls_pipe_on_r[0]  <= ls_on;
-    for (int d = 1; d < SECT_LK_LAT; d++) begin
-      ls_pipe_car_r[d] <= ls_pipe_car_r[d-1];
-      ls_pipe_on_r[d]  <= ls_pipe_on_r[d-1];
+    for (int d = 1; d < SECT_LK_LAT; d++) ls_pipe_car_r[d] <= ls_pipe_car_r[d-1];
+  end
+
+  always_comb begin
+    for (int l = 0; l < NLAYER; l++) begin
+      seen[l] = ls_pipe_seen_r[SECT_LK_LAT-1] ? i_seen[{back_car, LAYER_W'(l)}] : '0;
     end
   end
 
@@ -459,9 +486,7 @@ module gfh_playout_timeline
       missing_r <= '0;
       if (ls_pipe_r[SECT_LK_LAT-1]) begin
         for (int l = 0; l < NLAYER; l++) begin
-          if (ls_pipe_on_r[SECT_LK_LAT-1][l]) begin
-            missing_r[{ls_pipe_car_r[SECT_LK_LAT-1], LAYER_W'(l)}] <= i_ls_alloc[l];
-          end
+          missing_r[{back_car, LAYER_W'(l)}] <= i_ls_alloc[l] - seen[l];
         end
       end
     end
@@ -552,6 +577,25 @@ module gfh_playout_timeline
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sym_go |-> i_head_valid && i_head_sym == head_idx_r)
   else $error("gfh_playout_timeline: symbol started off the ring head");
+
+  a_tally_before_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_DONE) |=> ls_req_r && (ls_slot_r == cons_slot_r) ##1 ls_req_r &&
+        (ls_slot_r == cons_slot_r))
+  else $error("gfh_playout_timeline: played symbol's count requested after the head moved");
+
+  // Play-out never reads more allocated PRBs than the table holds once the symbol has been read
+  for (genvar l = 0; l < NLAYER; l++) begin : g_seen_check
+    a_seen_in_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ls_pipe_r[SECT_LK_LAT-1] |-> (seen[l] <= i_ls_alloc[l]))
+    else $error("gfh_playout_timeline: layer %0d read more allocated PRBs than the table holds", l);
+  end
+
+  a_seen_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sym_go |-> (ls_pipe_seen_r[SECT_LK_LAT-2:0] == '0) && !(ls_req_r && ls_seen_r))
+  else $error("gfh_playout_timeline: symbol started before the last one was counted");
 `endif
 
 endmodule
