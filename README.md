@@ -179,20 +179,14 @@ coverage and the mutants wait for `make test`, so it should take about as long a
   inputs, on nets that fan out unbuffered to the eight lanes. Placement buffers such nets, but no
   layout has shown it yet.
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
-- A DL section accepted into the table before a `CAR_CFG` change shrinks its carrier or removes its
-  layer for the section's slot (possible only after a backward time step, as in the accepted rounds
-  of `dl_pop_race`) keeps its allocation. When its
-  symbol plays, its PRBs past the new size or of the removed layer are neither played nor counted
-  `MISSING`, although a time step that passes over the symbol counts them missing. This breaks the
-  rule that every PRB named by a section is delivered once or counted missing, and the specification
-  does not yet say what happens. The model agrees with the block, so the tests that make such a
-  section pass with these counts.
+- The block counts as `MISSING` the PRBs of an accepted DL section that a later `CAR_CFG` change
+  puts outside its slot's configuration, when their symbol has been read or is passed over, as the
+  specification now says. The C model does not count them yet, so `dl_pop_race` and
+  `dl_range_race` fail on `MISSING` of the section's stream (by the PRBs cut off each accepted
+  section) until the model follows the specification.
 - The C model tests a section's width again when it leaves its record queue, while the
   specification tests the width only as the section enters the table's checks. No test changes a
   width while a section waits in its queue, so no test shows the difference.
-- The specification does not give the cycle, observable at the ports, in which the UL section table
-  follows a time step. `ul_pop_race` measures it (3 cycles after `TIME_CYCLE` shows the step) and
-  sweeps around the measured cycle.
 - `make sta-top` was last run on netlists of commit ab65dc8.
 - The gate-level top-level tests run 9 of the 15 units as netlists. The whole netlist under the
   testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
