@@ -843,6 +843,9 @@ Where requests meet
        that already holds accepted DL sections
      - the sections keep their allocation, and their PRBs outside the new configuration are not
        played and are counted in ``MISSING`` when their symbol has been read or is passed over
+   * - Time step against a UL section leaving its record queue
+     - a section that leaves in cycle N + 1 or earlier meets the consumer's slot before the step, one
+       that leaves in N + 2 or later the slot after it (see "Time step against a queued UL section")
    * - ``CAR_CFG`` write to a carrier whose previous change has not yet taken effect
      - ``PSLVERR`` in the normal wait states, nothing changes but ``STATUS.REASON`` (14) and
        ``IRQ_STATUS.CAR_PENDING``
