@@ -285,6 +285,8 @@ void gfh_model_set_locked(gfh_model_t *m, int locked);
 /*
  * While set, a C-plane frame that passes the receive checks stops there, so its section can be
  * checked later by gfh_model_section_add, as when a carrier change falls between the two checks.
+ * The held section takes the table's first test (range, layer and width) at this call, which
+ * stands for its entry into the table's checks.
  */
 void gfh_model_hold_sections(gfh_model_t *m, int hold);
 /*
@@ -337,10 +339,12 @@ void gfh_model_weight_row(gfh_model_t *m, int dir, int carrier, int beam, gfh_re
 /* A whole good MAC frame committed at time arrival. Returns a GFH_RX_ outcome. */
 int gfh_model_rx_frame(gfh_model_t *m, const uint8_t *frame, int len, uint32_t arrival);
 /*
- * A section checked by a section table, against the carrier configuration in force at the call,
- * which stands for the cycle it leaves its record queue. Returns a GFH_SECT_ outcome. The width is
- * also checked here, which matches the table as long as the width of the slot does not change
- * while the section waits, because the table checks the width only as the section enters.
+ * A section checked by a section table as it leaves its record queue, which the call stands for.
+ * The range and layer are tested against the carrier configuration in force at the call. The
+ * first test (range, layer and width) is the one made when a held frame with the same fields
+ * went through gfh_model_rx_frame, or, for a section that was not held, is made at this call.
+ * A width change after the first test therefore does not reject the section. Returns a GFH_SECT_
+ * outcome.
  */
 int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, int start_sym,
                           int num_sym, int section_id, int start_prb, int num_prb, int width,

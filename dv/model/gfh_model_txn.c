@@ -8,6 +8,7 @@
 #define NCAP 16             /* captured carrier-symbols kept for packets */
 #define SEQ_PLANES 3        /* DL C-plane, DL U-plane, UL C-plane */
 #define CFG_SETTLE_SLOTS 4  /* a consumer this far past eff_slot retires the old value */
+#define NHELD 16            /* held sections whose first test waits for their queue exit */
 
 /* STATE */
 typedef struct {
@@ -106,9 +107,24 @@ typedef struct {
   int size;
 } pkt_queue_t;
 
+typedef struct {
+  int used;
+  int dir;
+  int stream;
+  uint32_t slot;
+  int start_sym;
+  int num_sym;
+  int section_id;
+  int start_prb;
+  int num_prb;
+  int first_fits;
+} held_t;
+
 struct gfh_model {
   int locked;
   int hold_sections;
+  held_t held[NHELD];
+  int held_next;
   car_sched_t car[GFH_NCARRIER];
   uint32_t dl_open;
   uint32_t dl_close;
@@ -273,6 +289,45 @@ void gfh_model_ul_time(gfh_model_t *m, uint32_t now) {
   gfh_model_cons_slot(m, GFH_UL, last_ended / GFH_SYM_PER_SLOT);
 }
 
+/* Range, layer and width against the configuration of the section's slot */
+static int first_test(const gfh_model_t *m, int stream, uint32_t slot, int start_prb, int num_prb,
+                      int width) {
+  car_cfg_t cfg = cfg_for_slot(m, stream / GFH_NLAYER, slot % GFH_SLOTS);
+  return start_prb + num_prb <= cfg.prb && stream % GFH_NLAYER < cfg.layers && width == cfg.width;
+}
+
+static void held_put(gfh_model_t *m, int dir, int stream, uint32_t slot, int start_sym,
+                     int num_sym, int section_id, int start_prb, int num_prb, int width) {
+  held_t *h = &m->held[m->held_next];
+  m->held_next = (m->held_next + 1) % NHELD;
+  h->used = 1;
+  h->dir = dir;
+  h->stream = stream;
+  h->slot = slot % GFH_SLOTS;
+  h->start_sym = start_sym;
+  h->num_sym = num_sym;
+  h->section_id = section_id;
+  h->start_prb = start_prb;
+  h->num_prb = num_prb;
+  h->first_fits = first_test(m, stream, slot, start_prb, num_prb, width);
+}
+
+/* First test of a held section with these fields, which is then released, or -1 if none */
+static int held_take(gfh_model_t *m, int dir, int stream, uint32_t slot, int start_sym,
+                     int num_sym, int section_id, int start_prb, int num_prb) {
+  int i;
+  for (i = 0; i < NHELD; i++) {
+    held_t *h = &m->held[i];
+    if (h->used && h->dir == dir && h->stream == stream && h->slot == slot &&
+        h->start_sym == start_sym && h->num_sym == num_sym && h->section_id == section_id &&
+        h->start_prb == start_prb && h->num_prb == num_prb) {
+      h->used = 0;
+      return h->first_fits;
+    }
+  }
+  return -1;
+}
+
 int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, int start_sym,
                           int num_sym, int section_id, int start_prb, int num_prb, int width,
                           int beam, uint32_t arrival) {
@@ -284,11 +339,16 @@ int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, in
   int base = dir == GFH_DL ? GFH_C_DL_REJ_SLOT : GFH_C_UL_REJ_SLOT;
   int range_cnt = dir == GFH_DL ? GFH_C_DL_REJ_RANGE : GFH_C_UL_REJ_RANGE;
   car_cfg_t cfg;
+  int first_fits;
   int k;
   int p;
   int i;
   slot %= GFH_SLOTS;
   air = gfh_air_time(slot * GFH_SYM_PER_SLOT + (uint32_t)start_sym);
+
+  /* first test, as held or else now */
+  first_fits = held_take(m, dir, stream, slot, start_sym, num_sym, section_id, start_prb, num_prb);
+  if (first_fits < 0) first_fits = first_test(m, stream, slot, start_prb, num_prb, width);
 
   /* Every window is closed before lock, and the section counts as outside its slots */
   if (!m->locked) {
@@ -307,9 +367,9 @@ int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, in
     return GFH_SECT_REJ_LATE;
   }
 
-  /* range, layer and width against the slot's configuration */
+  /* range and layer again at the queue exit */
   cfg = cfg_for_slot(m, stream / GFH_NLAYER, slot);
-  if (start_prb + num_prb > cfg.prb || stream % GFH_NLAYER >= cfg.layers || width != cfg.width) {
+  if (!first_fits || start_prb + num_prb > cfg.prb || stream % GFH_NLAYER >= cfg.layers) {
     count(m, range_cnt, 1);
     return GFH_SECT_REJ_RANGE;
   }
@@ -822,7 +882,11 @@ int gfh_model_rx_frame(gfh_model_t *m, const uint8_t *frame, int len, uint32_t a
   m->seq_expect[stream][plane] = (h.seq_id + 1) & 0xFF;
 
   if (h.msg_type != GFH_MSG_DL_U) {
-    if (m->hold_sections) return GFH_RX_HELD;
+    if (m->hold_sections) {
+      held_put(m, dl ? GFH_DL : GFH_UL, stream, slot, (int)h.start_sym, (int)h.num_sym,
+               (int)h.section_id, (int)h.start_prb, (int)h.num_prb, (int)h.width);
+      return GFH_RX_HELD;
+    }
     if (!dl) gfh_model_ul_time(m, arrival);
     gfh_model_section_add(m, dl ? GFH_DL : GFH_UL, stream, slot, (int)h.start_sym, (int)h.num_sym,
                           (int)h.section_id, (int)h.start_prb, (int)h.num_prb, (int)h.width,

@@ -271,6 +271,36 @@ def check_layer_cut(model, m, c):
     model.gfh_model_cons_slot(m, DL, x)
     c.eq("three layers removed", [add(m, DL, s, x + 1, 0, 1, 8, 0, 1, 9, 3, (air(model, (x + 1) * 14) - open_cyc) % PERIOD) for s in range(4)],
          [SECT_ACCEPT, SECT_RANGE, SECT_RANGE, SECT_RANGE])
+def check_width_queue(model, m, c):
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_eth(m, ETHERTYPE, 0, 0, 0, DA, SA)
+    model.gfh_model_cfg_carrier(m, 0, 273, 4, 9, -1)
+    model.gfh_model_cfg_windows(m, OPEN_NS, CLOSE_NS, PLAYOUT_NS, OPEN_NS, CLOSE_NS, 0, 0)
+    model.gfh_model_set_locked(m, 1)
+    open_cyc = OPEN_NS * 384 // 625
+    x = 400
+    add = model.gfh_model_section_add
+    in_window = (air(model, x * 14) - open_cyc) % PERIOD
+    model.gfh_model_cons_slot(m, DL, x - 1)
+    model.gfh_model_ul_time(m, air(model, (x - 1) * 14 + 1))
+
+    # the width is tested as a section enters the table, its range and layer again as it leaves
+    model.gfh_model_hold_sections(m, 1)
+    held = [rx(model, m, ethernet(header(0, 0, 0, x, 0, 1, 1, 0, 10, 9, 3)), in_window),
+            rx(model, m, ethernet(header(0, 1, 0, x, 0, 1, 2, 263, 10, 9, 3)), in_window),
+            rx(model, m, ethernet(header(1, 2, 0, x, 0, 1, 3, 0, 10, 9, 3)), in_window)]
+    model.gfh_model_hold_sections(m, 0)
+    c.eq("sections held with width 9", held, [RX_HELD] * 3)
+    model.gfh_model_cfg_carrier(m, 0, 270, 4, 12, x)
+    c.eq("width changed while queued", add(m, DL, 0, x, 0, 1, 1, 0, 10, 9, 3, in_window), SECT_ACCEPT)
+    c.eq("width and size changed while queued", add(m, DL, 1, x, 0, 1, 2, 263, 10, 9, 3, in_window), SECT_RANGE)
+    c.eq("width changed while queued, uplink", add(m, UL, 2, x, 0, 1, 3, 0, 10, 9, 3, in_window), SECT_ACCEPT)
+    c.eq("old width not held", add(m, DL, 3, x, 0, 1, 4, 0, 10, 9, 3, in_window), SECT_RANGE)
+    c.eq("new width not held", add(m, DL, 2, x, 0, 1, 5, 0, 10, 12, 3, in_window), SECT_ACCEPT)
+    c.eq("held section taken once", add(m, DL, 0, x, 0, 1, 1, 0, 10, 9, 3, in_window), SECT_RANGE)
+    c.eq("range rejects counted", [model.gfh_model_counter(m, i) for i in (C_DL_REJ_RANGE, C_UL_REJ_RANGE)], [3, 0])
+
+
 def check_queue_take(model, c):
     pop = 1000
     seen = [model.gfh_model_change_seen(pop + offset + 1, pop) for offset in range(-3, 4)]
@@ -576,6 +606,7 @@ def main():
         check_receive(model, m, c)
         check_sections(model, m, c)
         check_layer_cut(model, m, c)
+        check_width_queue(model, m, c)
         check_queue_take(model, c)
         check_ring(model, m, c)
         check_weights(model, m, c)
