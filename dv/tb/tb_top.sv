@@ -202,6 +202,7 @@ module tb_top;
   gfh_tb_tests_gaps u_tests_gaps ();
   gfh_tb_tests_layer_cut u_tests_layer_cut ();
   gfh_tb_tests_pop_race u_tests_pop_race ();
+  gfh_tb_tests_width_queue u_tests_width_queue ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -347,6 +348,7 @@ module tb_top;
       "ul_edf_order": u_tests_gaps.ul_edf_order();
       "dl_pop_race": u_tests_pop_race.dl_pop_race();
       "ul_pop_race": u_tests_pop_race.ul_pop_race();
+      "dl_width_queue": u_tests_width_queue.dl_width_queue();
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();
