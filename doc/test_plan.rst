@@ -315,6 +315,17 @@ Tests
        counter. Symbol 0 of each slot plays the busy section and an accepted target from U-plane
        at the new width exactly, and a U-plane frame at the old width is malformed.
      - width change against a queued section
+   * - ``dl_accepted_cut``
+     - Carrier 0 at 273 PRBs and 4 layers. In three rounds, each in a slot x of its own, every
+       layer gets full-band sections for symbols 0 and 1 and for symbols 4 and 5 of x, which are
+       accepted. A PPS steps time back into slot x − 2, where a ``CAR_CFG0`` write cuts slot x to
+       200 PRBs, then to 2 layers, then disables the carrier. Symbols 0 and 1 play with U-plane on
+       what the new configuration keeps, and a U-plane frame outside it is malformed or not for
+       us. Radio TX is exact, and every allocated PRB that play-out does not visit counts in
+       ``MISSING`` of its stream once its symbol has been read. A forward step then passes over
+       symbols 4 and 5, whose allocated PRBs count whole in every layer. ``MISSING`` of every
+       stream must match both the model and the test's own count after each step.
+     - ``MISSING`` of a carrier change against accepted sections
    * - ``ul_basic``
      - UL C-plane through the MAC, UL weights committed, capture and 6 packets compared with the
        model.

@@ -358,14 +358,17 @@ int gfh_model_jb_read(gfh_model_t *m, int stream, uint32_t sym_idx, int prb, gfh
 /* DOWNLINK PLAY-OUT */
 /*
  * Sets the play-out head. A forward move counts the allocated PRBs of the symbols passed over as
- * missing, where their slot is still in the table. Ring slots outside [head, head + 5] are emptied.
+ * missing, in every layer of both carriers, where their slot is still in the table. Ring slots
+ * outside [head, head + 5] are emptied.
  */
 void gfh_model_dl_rebase(gfh_model_t *m, uint32_t sym_idx);
 /* Head symbol, or -1 before the first rebase. */
 int gfh_model_dl_head(gfh_model_t *m);
 /*
  * Play-out start of a symbol: builds the expected radio TX packets of both carriers and counts
- * missing and unscheduled PRBs. The DL boundary is not applied here. Returns the beats of the symbol.
+ * missing and unscheduled PRBs, including allocated PRBs outside the slot's configuration, which
+ * the block counts once the symbol has been read. The DL boundary is not applied here. Returns the
+ * beats of the symbol.
  */
 int gfh_model_dl_play(gfh_model_t *m, uint32_t sym_idx);
 /* Play-out of the head symbol complete: its ring slot is freed and the head advances. */

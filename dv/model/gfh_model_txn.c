@@ -502,9 +502,7 @@ static void count_passed(gfh_model_t *m, uint32_t from, uint32_t to) {
       uint32_t sym = b->slot * GFH_SYM_PER_SLOT + (uint32_t)k;
       if (gfh_sym_sub(sym, from) >= span) continue;
       for (s = 0; s < GFH_NSTREAM; s++) {
-        car_cfg_t cfg = cfg_for_slot(m, s / GFH_NLAYER, b->slot);
         uint32_t n = 0;
-        if (cfg.prb == 0 || s % GFH_NLAYER >= cfg.layers) continue;
         for (p = 0; p < GFH_NPRB; p++) n += b->ls[s][k].alloc[p];
         count_dl(m, s, GFH_CD_MISSING, n);
       }
@@ -529,6 +527,25 @@ static dl_out_t *out_find(gfh_model_t *m, int carrier, uint32_t sym) {
   for (i = 0; i < NOUT; i++)
     if (m->out[i].used && m->out[i].carrier == carrier && m->out[i].sym == sym) return &m->out[i];
   return NULL;
+}
+
+/*
+ * Allocated PRBs that play-out does not visit, because a carrier change after their sections were
+ * accepted put them past prb, in a layer at or above layers, or in a disabled carrier.
+ */
+static void count_unvisited(gfh_model_t *m, uint32_t sym_idx) {
+  uint32_t slot = sym_idx / GFH_SYM_PER_SLOT;
+  int s;
+  int p;
+  for (s = 0; s < GFH_NSTREAM; s++) {
+    car_cfg_t cfg = cfg_for_slot(m, s / GFH_NLAYER, slot);
+    const layer_sym_t *ls = lookup(m, GFH_DL, s, sym_idx);
+    uint32_t n = 0;
+    if (!ls) continue;
+    for (p = 0; p < GFH_NPRB; p++)
+      if (ls->alloc[p] && (s % GFH_NLAYER >= cfg.layers || p >= cfg.prb)) n++;
+    count_dl(m, s, GFH_CD_MISSING, n);
+  }
 }
 
 int gfh_model_dl_play(gfh_model_t *m, uint32_t sym_idx) {
@@ -593,6 +610,7 @@ int gfh_model_dl_play(gfh_model_t *m, uint32_t sym_idx) {
     }
     total += o->nbeats;
   }
+  count_unvisited(m, sym_idx);
   return total;
 }
 

@@ -374,6 +374,33 @@ def check_weights(model, m, c):
     c.eq("target passed by up to half a period", boundary(m, DL, 114 + 2559), COMMIT_LATE)
 
 
+def check_accepted_cut(model, m, c):
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_carrier(m, 0, 273, 4, 9, -1)
+    model.gfh_model_cfg_carrier(m, 1, 10, 1, 9, -1)
+    model.gfh_model_cfg_windows(m, OPEN_NS, CLOSE_NS, PLAYOUT_NS, 0, 0, 0, 0)
+    model.gfh_model_set_locked(m, 1)
+    open_cyc = OPEN_NS * 384 // 625
+    x = 500
+    add = model.gfh_model_section_add
+    in_window = (air(model, x * 14) - open_cyc) % PERIOD
+    model.gfh_model_dl_rebase(m, x * 14 - 1)
+    c.eq("sections before the change", [add(m, DL, s, x, 0, 2, 1, 0, n, 9, 3, in_window) for s, n in ((0, 273), (3, 273), (4, 10))],
+         [SECT_ACCEPT] * 3)
+
+    # prb and layers cut, carrier 1 disabled, all after the sections were accepted
+    model.gfh_model_cfg_carrier(m, 0, 200, 2, 9, x)
+    model.gfh_model_cfg_carrier(m, 1, 0, 1, 9, x)
+    model.gfh_model_dl_done(m, x * 14 - 1)
+    model.gfh_model_dl_play(m, x * 14)
+    missing = [model.gfh_model_counter(m, C_DL_STREAM + 8 * s + CD_MISSING) for s in (0, 3, 4)]
+    c.eq("missing once played: 200 empty and 73 past prb, a removed layer, a disabled carrier", missing, [273, 273, 10])
+    model.gfh_model_dl_done(m, x * 14)
+    model.gfh_model_dl_rebase(m, x * 14 + 2)
+    missing = [model.gfh_model_counter(m, C_DL_STREAM + 8 * s + CD_MISSING) for s in (0, 3, 4)]
+    c.eq("missing once passed over, every layer of both carriers", missing, [546, 546, 20])
+
+
 def check_playout(model, m, c, rng):
     model.gfh_model_reset(m)
     model.gfh_model_cfg_carrier(m, 0, 2, 2, 9, -1)
@@ -611,6 +638,7 @@ def main():
         check_ring(model, m, c)
         check_weights(model, m, c)
         check_playout(model, m, c, rng)
+        check_accepted_cut(model, m, c)
         check_uplink(model, m, c, rng)
         check_config(model, c)
     for text in c.failures:

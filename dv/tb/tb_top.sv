@@ -203,6 +203,7 @@ module tb_top;
   gfh_tb_tests_layer_cut u_tests_layer_cut ();
   gfh_tb_tests_pop_race u_tests_pop_race ();
   gfh_tb_tests_width_queue u_tests_width_queue ();
+  gfh_tb_tests_accepted_cut u_tests_accepted_cut ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -349,6 +350,7 @@ module tb_top;
       "dl_pop_race": u_tests_pop_race.dl_pop_race();
       "ul_pop_race": u_tests_pop_race.ul_pop_race();
       "dl_width_queue": u_tests_width_queue.dl_width_queue();
+      "dl_accepted_cut": u_tests_accepted_cut.dl_accepted_cut();
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();
