@@ -484,15 +484,15 @@ Tests
        slot x arrive back to back. A PPS steps time back into slot x − 2, where a ``CAR_CFG0``
        write takes 2 PRBs off slot x, and a second PPS steps forward into symbol 12 of x − 1. A UL
        write cannot meet the pop itself, because it must come before the step that brings slot x
-       back into the table, so the rounds move that step instead, counted in cycles from the
-       target's pop to the first cycle in which ``TIME_CYCLE`` shows it. The specification gives no
-       cycle for the step at the table, so after a calibration round the test searches back from
-       the pop, over at most 12 cycles, for the first step that the table meets, and then runs
-       every offset from 3 before to 3 after that one, and one 20 cycles after the pop. Every
-       target must be slot-rejected or range-rejected, never accepted against the old size, with
-       one cut between the two outcomes, and a target that leaves its queue more than a cycle
-       before the step must be slot-rejected. The model agrees on every counter, and in every
-       round the sections of slot x − 1 leave as exact packets of symbols 12 and 13.
+       back into the table, so the rounds move that step instead. The offset of a round is N − T,
+       with N the first cycle whose "now" holds the stepped time, found from the step latency that
+       ``TIME_CYCLE`` reads show and the skew of ``TIME_CYCLE`` against the testbench's time, and T
+       the cycle in which the target is due to leave its queue. After a calibration round with the
+       step long before the pop, one round runs at each offset from −5 to 1 and one at 20. A
+       target due in N + 2 or later must be range-rejected against slot x with its new size, and
+       one due earlier slot-rejected, as the interface specification gives the cycle in which the
+       UL table takes a step. The model agrees on every counter, and in every round the sections
+       of slot x − 1 leave as exact packets of symbols 12 and 13.
      - ``UL_REJ_RANGE`` and ``UL_REJ_SLOT``, carrier change against a queued section
    * - ``reset_mac_traffic``
      - MAC-domain reset in the middle of a received frame while uplink jumbo frames leave. An APB

@@ -61,12 +61,13 @@ module gfh_tb_tests_pop_race;
   // Packets of slot x - 1 have left by air(x) plus this, and the next round's step then falls
   // between two DL play-outs.
   localparam int UL_SENT_AT = 12000;
-  // The specification has the UL table follow a step at once but gives no cycle for it at the
-  // ports. The step is seen through TIME_CYCLE, to a cycle, and the table may follow it up to
-  // UL_SEARCH cycles later. A target that leaves its queue more than STEP_JITTER cycles before
-  // TIME_CYCLE shows the step must still meet the old table.
-  localparam int STEP_JITTER = 1;
-  localparam int UL_SEARCH = 12;
+  // The UL table takes the consumer's slot after a step from cycle N + 2 on, N being the first
+  // cycle whose "now" holds the stepped time, so a target due to leave its queue in N + 2 or later
+  // meets the new table. UL_CUT is N - T of the last target that does. TIME_CYCLE returns "now" of
+  // the cycle before PREADY, which can read one off the testbench's time, so N is taken from the
+  // measured step latency less that skew.
+  localparam int UL_CUT = -2;
+  localparam int UL_CAL_MIN = -15;  // the calibration step must come at least this early
 
   localparam int OUT_ACCEPTED = 0;
   localparam int OUT_RANGE = 1;
@@ -76,6 +77,7 @@ module gfh_tb_tests_pop_race;
 
   // Timing learnt while the test runs
   int write_length = 25;  // CAR_CFG0 write, setup cycle to PREADY
+  int time_skew;  // TIME_CYCLE less the testbench's "now" of the cycle before PREADY
   int take_rel = -1;  // target due to leave its queue, cycles after the first frame is queued
   int rounds_at[int];  // rounds run, per offset
   bit pps_step;
@@ -459,9 +461,9 @@ module gfh_tb_tests_pop_race;
   // queued. A PPS steps time back into slot x - 2, so the UL table holds x - 2 and x - 1, a
   // CAR_CFG0 write there takes PRB_STEP PRBs off slot x, and a second PPS steps forward into
   // symbol 12 of x - 1. The first cycle in which TIME_CYCLE shows that step is planned at step_rel
-  // cycles after the first frame, and the target leaves its queue 3 cycles before o_irq rises for
-  // the overlap. A target that leaves before the table takes the step meets x - 2 and x - 1 and is
-  // slot-rejected, one that leaves later meets slot x with its new size and is range-rejected.
+  // cycles after the first frame, and the target is due to leave its queue 3 cycles before o_irq
+  // rises for the overlap. A target due before the table takes the step meets x - 2 and x - 1 and
+  // is slot-rejected, one due later meets slot x with its new size and is range-rejected.
   // The old size never applies, so no round accepts the target. The sections of slot x - 1 leave
   // as exact packets of symbols 12 and 13.
   task automatic ul_round(int x, int layer, int old_prb, int new_prb, int step_rel,
@@ -543,7 +545,7 @@ module gfh_tb_tests_pop_race;
     pos_tod(tadd(air_of((x - 1) * 14 + 12), UL_FORWARD_AFTER), 0, sec, ns);
     tb_top.u_timing.pps(sec, ns, pps_step, edge2);
     if (!pps_step) tb_fail({what, ": forward step not seen by the testbench"});
-    step_cyc = edge2 + tb_top.u_tests_race.step_latency;
+    step_cyc = edge2 + tb_top.u_tests_race.step_latency - time_skew;
     wait_rise(push_cyc, what);
     take_cyc = rise_cyc - 3;
     offset = int'(step_cyc - take_cyc);
@@ -562,13 +564,13 @@ module gfh_tb_tests_pop_race;
             outcome_name(
             outcome
             )));
-    if (outcome == OUT_ACCEPTED)
-      tb_fail({what, ": the target was accepted against the old size of its slot"});
-    if (offset > STEP_JITTER && outcome != OUT_SLOT)
+    if (outcome != (offset <= UL_CUT ? OUT_RANGE : OUT_SLOT))
       tb_fail($sformatf(
-              "%s: the target left its queue %0d cycles before the step and met the new table",
+              "%s: the target was %s, but a step taken %0d cycles from its pop must leave it %s",
               what,
-              offset
+              outcome_name(outcome),
+              offset,
+              outcome_name(offset <= UL_CUT ? OUT_RANGE : OUT_SLOT)
               ));
 
     // The model takes the target against the table of the outcome
@@ -618,18 +620,33 @@ module gfh_tb_tests_pop_race;
     prb -= PRB_STEP;
   endtask
 
-  // UL sweep: a calibration round with the forward step as early as the PPS spacing allows, a
-  // search back from the target's pop for the first step the table meets, three offsets either
-  // side of it, and one round with the step well after the pop
+  // Skew of TIME_CYCLE against the testbench's time, from a read away from any step
+  task automatic measure_time_skew();
+    logic [31:0] value;
+    longint ready_cyc;
+    bit err;
+    /*verilator no_inline_task*/
+    @(posedge tb_top.clk);
+    tb_top.u_apb.access_here(1'b0, A_TIME_CYCLE, '0, 4'h0, value, err);
+    ready_cyc = cyc_now() - 1;
+    if (err) tb_fail("TIME_CYCLE read ended with PSLVERR");
+    time_skew = int'(tdiff(longint'(value[30:0]), now_at(ready_cyc - 1)));
+    if (time_skew > TIME_TOL || time_skew < -TIME_TOL)
+      tb_fail($sformatf("TIME_CYCLE is %0d cycles off the testbench's time", time_skew));
+    tb_info($sformatf("the block takes a step %0d cycles after the PPS edge, TIME_CYCLE skew %0d",
+                      tb_top.u_tests_race.step_latency - time_skew, time_skew));
+  endtask
+
+  // UL sweep: a calibration round with the forward step as early as the PPS spacing allows, then
+  // one round for each step from 3 cycles before to 3 cycles after UL_CUT, counted from the target's
+  // pop, and one with the step well after the pop
   task automatic ul_pop_race();
     int x;
     int prb;
     int layer;
     int offset;
     int outcome;
-    int cut;
     int first_step;
-    int seen[int];
     int counts[OUT_SLOT+1];
     /*verilator no_inline_task*/
     watchdog_cycles = 4_000_000;
@@ -646,6 +663,7 @@ module gfh_tb_tests_pop_race;
     tb_top.u_phy.ul_active = 1;
     tb_top.u_env.lock_before(x * 14, 92160);
     tb_top.u_tests_race.measure_step_latency();
+    measure_time_skew();
     tb_top.u_mac.rx_wire_pacing = 0;
     prb = 273;
     layer = 0;
@@ -656,48 +674,20 @@ module gfh_tb_tests_pop_race;
         tb_top.u_tests_race.step_latency;
     ul_round(x, layer, prb, prb - PRB_STEP, first_step, offset, outcome, take_rel);
     counts[outcome]++;
-    seen[offset] = outcome;
-    if (outcome != OUT_RANGE || offset > OFFSET_MIN - UL_SEARCH)
-      tb_fail($sformatf(
-              "the calibration step came %0d cycles from the target's pop, %s",
-              offset,
-              outcome_name(
-              outcome
-              )));
+    if (offset > UL_CAL_MIN)
+      tb_fail($sformatf("the calibration step came only %0d cycles from the target's pop", offset));
     prb -= PRB_STEP;
 
-    // From the pop backwards to the first step the table meets, then three offsets either side
-    cut = 1;
-    for (int plan = 0; plan >= -UL_SEARCH && cut > 0; plan--) begin
-      ul_next(x, layer, prb, take_rel + plan, offset, outcome);
-      seen[offset] = outcome;
+    // Steps around the cut, then one after the pop
+    for (int plan = UL_CUT + OFFSET_MIN; plan <= UL_CUT + OFFSET_MAX; plan++) begin
+      ul_next(x, layer, prb, take_rel + plan + time_skew, offset, outcome);
       counts[outcome]++;
-      if (outcome == OUT_RANGE) cut = offset;
+      if (offset != plan)
+        tb_fail($sformatf("a step planned %0d cycles from the pop came %0d cycles from it", plan,
+                          offset));
     end
-    if (cut > 0)
-      tb_fail($sformatf("no target met the step taken up to %0d cycles before its pop", UL_SEARCH));
-    for (int plan = cut + OFFSET_MIN; plan <= cut + OFFSET_MAX; plan++) begin
-      if (seen.exists(plan)) continue;
-      ul_next(x, layer, prb, take_rel + plan, offset, outcome);
-      seen[offset] = outcome;
-      counts[outcome]++;
-    end
-    ul_next(x, layer, prb, take_rel + UL_LATE, offset, outcome);
-    seen[offset] = outcome;
+    ul_next(x, layer, prb, take_rel + UL_LATE + time_skew, offset, outcome);
     counts[outcome]++;
-
-    // One cut: range-rejected up to it, slot-rejected after it
-    for (int o = cut + OFFSET_MIN; o <= cut + OFFSET_MAX; o++)
-      if (!seen.exists(o)) tb_fail($sformatf("no round with the step %0d cycles from the pop", o));
-    foreach (seen[o])
-      if (seen[o] != (o <= cut ? OUT_RANGE : OUT_SLOT))
-        tb_fail($sformatf(
-                "a step %0d cycles from the pop left the target %s, while one %0d cycles from it was the last the table met",
-                o,
-                outcome_name(seen[o]),
-                cut
-                ));
-    tb_info($sformatf("the UL table meets a step %0d cycles after TIME_CYCLE shows it", -cut));
     tb_info($sformatf("UL rounds: %0d range-rejected, %0d slot-rejected", counts[OUT_RANGE],
                       counts[OUT_SLOT]));
     tb_top.u_tests_ul.finish(x * 14);
