@@ -1131,12 +1131,12 @@ means that no top-level test checks the item, and the last column then says what
    * - Section table: two slot buffers, 64 sections per layer-symbol, validation, overlaps rejected
      - ``dl_sect_reject``, ``ul_sect_reject``, ``dl_sect_overlap_later``, ``dl_cplane_64``,
        ``ul_seq_wrap``, ``dl_range_race``, ``ul_range_race``, ``ul_range_step``, ``dl_pop_race``,
-       ``ul_pop_race``
+       ``ul_pop_race``, ``dl_width_queue``
      - ``make test``
    * - DL jitter buffer: 6-symbol ring per stream, per-PRB bitmap, early, late and missing counts,
        zero fill
      - ``dl_early_late_dup``, ``dl_missing``, ``dl_random_order``, ``cov_stream_counters``,
-       ``cov_dl_write_stall``
+       ``cov_dl_write_stall``, ``dl_accepted_cut``
      - ``make test``, unit ``jb``, ``make formal`` (``jb_bitmap``)
    * - BFP decompressor, 4 REs per clock
      - ``dl_widths``, ``dl_full_size``, ``dl_two_carriers``, ``full_load``

@@ -179,14 +179,6 @@ coverage and the mutants wait for `make test`, so it should take about as long a
   inputs, on nets that fan out unbuffered to the eight lanes. Placement buffers such nets, but no
   layout has shown it yet.
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
-- The block counts as `MISSING` the PRBs of an accepted DL section that a later `CAR_CFG` change
-  puts outside its slot's configuration, when their symbol has been read or is passed over, as the
-  specification now says. The C model does not count them yet, so `dl_pop_race` and
-  `dl_range_race` fail on `MISSING` of the section's stream (by the PRBs cut off each accepted
-  section) until the model follows the specification.
-- The C model tests a section's width again when it leaves its record queue, while the
-  specification tests the width only as the section enters the table's checks. No test changes a
-  width while a section waits in its queue, so no test shows the difference.
 - `make sta-top` was last run on netlists of commit ab65dc8.
 - The gate-level top-level tests run 9 of the 15 units as netlists. The whole netlist under the
   testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
