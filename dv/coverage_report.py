@@ -18,11 +18,18 @@ def fail(errors, message):
 
 
 def expected_tests(root):
+    # Tests listed as known issues in the README may fail, as in dv/run_tests.sh, and write no data
+    known = set()
+    with open(os.path.join(root, "README.md")) as readme:
+        for raw in readme:
+            match = re.match(r"- `test:([A-Za-z0-9_]*)`", raw)
+            if match:
+                known.add(match.group(1))
     names = []
     with open(os.path.join(root, "dv/tb/tests.list")) as listing:
         for raw in listing:
             text = raw.split("#", 1)[0].strip()
-            if text:
+            if text and text.split()[0] not in known:
                 names.append(text.split()[0])
     unit_dir = os.path.join(root, "dv/unit")
     names += sorted(d for d in os.listdir(unit_dir) if os.path.isdir(os.path.join(unit_dir, d)))

@@ -204,6 +204,7 @@ module tb_top;
   gfh_tb_tests_pop_race u_tests_pop_race ();
   gfh_tb_tests_width_queue u_tests_width_queue ();
   gfh_tb_tests_accepted_cut u_tests_accepted_cut ();
+  gfh_tb_tests_probe u_tests_probe ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -363,6 +364,12 @@ module tb_top;
       "cov_mac_reset_tx": u_tests_cov.cov_mac_reset_tx();
       "cov_core_reset_stall": u_tests_cov.cov_core_reset_stall();
       "cov_dl_write_stall": u_tests_cov.cov_dl_write_stall();
+      // combined random runs
+      "probe_dl_mix": u_tests_probe.probe_dl_mix();
+      "probe_ul_wrap": u_tests_probe.probe_ul_wrap();
+      "probe_reset_mix": u_tests_probe.probe_reset_mix();
+      "probe_ul_mtu_queued": u_tests_probe.probe_ul_mtu_queued();
+      "reset_mac_tx_frames": u_tests_probe.reset_mac_tx_frames();
       // full load
       "full_load": u_tests_load.full_load();
       default: tb_fail("unknown test");

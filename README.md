@@ -184,10 +184,11 @@ coverage and the mutants wait for `make test`, so it should take about as long a
   testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
   cells in every block run, and its first step alone passed 8.7 GB beside the layout runs, while a
   flat build had earlier stopped in module inlining at 9.9 GB (`doc/gate_level.rst`).
-- `TX_FRAMES` counts the frames whose `tlast` the MAC takes, with the reset rules and read bound of
-  the specification's section "MAC TX counters", and a frame whose last beat waits at the port at a
-  MAC-domain reset now counts in `TX_RESET_LOSS`. No test yet compares either counter with that rule
-  across resets, so the rule is checked only by the assertions of the egress unit.
+- `test:probe_ul_mtu_queued` An `ETH_MTU` change is applied to uplink packets that wait to be sent.
+  After a change from 1,500 to 9,000 bytes during the capture of a full-band 16-bit section, its
+  last 183 PRBs leave as one frame, while the interface specification makes the packets when the
+  capture starts ("Packets"), so they keep the 30-PRB split of the old MTU. That section does not
+  name the MTU that a packet takes, so the design or the specification must change.
 - Back-to-back uplink frames of 13 beats (104 bytes) or fewer cannot fill the port when the MAC takes
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
   frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
