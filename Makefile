@@ -7,13 +7,26 @@ RTL_F := rtl/gfh.f
 export TMPDIR ?= /tmp
 
 VERILATOR ?= verilator
-# C++ optimization of the per-cycle code of simulation builds. Start-up code stays at -O0. Functions
+# C++ optimization of the per-cycle code of simulation builds. Start-up code stays at -O0, and the
+# simulator runtime is always -O2, so that every build of a run shares one compile of it. Functions
 # are split at 1,000 statements because GCC takes four times as long on the unsplit ones at -O2.
 SIM_OPT ?= -O2
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) --output-split-cfuncs 1000 \
-	-CFLAGS -std=c11 $(if $(SIM_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)") \
+	-CFLAGS -std=c11 $(if $(SIM_OPT),-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_GLOBAL=-O2") \
 	-Idv/model $(SIM_EXTRA)
+
+# COMPILER CACHE
+# Every Verilator build of every target goes through one ccache in the build folder, which the
+# generated makefiles read from OBJCACHE. Paths are hashed relative to the clone, so that the mutant
+# copies hit on the files that their fault leaves unchanged.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 MODEL_C := $(wildcard dv/model/*.c)
 MODEL_SV := dv/model/gfh_model_pkg.sv
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
@@ -50,9 +63,15 @@ $(BUILD)/unit/%/Vtb: $(shell find rtl dv/unit dv/model -name '*.sv' -o -name '*.
 sim-build: $(BUILD)/top/Vtb_top $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/Vtb)
 
 # TESTS
-test: sim-build
-	$(MAKE) -C dv/regs BUILD=$(abspath $(BUILD))/regs $(abspath $(BUILD))/regs/gfh_regs_tb
+# The unit testbenches and the register check build beside the top level, three builds at a time,
+# so that the 40-slot run starts sooner.
+test:
+	$(MAKE) -j 3 sim-build regs-build
 	dv/run_tests.sh $(BUILD) $(JOBS)
+
+.PHONY: regs-build
+regs-build:
+	$(MAKE) -C dv/regs BUILD=$(abspath $(BUILD))/regs $(abspath $(BUILD))/regs/gfh_regs_tb
 
 # Numerical accuracy target of the C model against NumPy
 numerics:
@@ -65,7 +84,7 @@ full-load: $(BUILD)/top/Vtb_top
 # One-line RTL faults of dv/mutants/mutants.tsv, each built on a copy of the RTL and run against its test.
 # A fault that changes the design's main header misses the compiler cache in every file, so the
 # mutant builds take -O1, which compiles about three times faster than -O2.
-MUTANT_FLAGS := $(subst OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT),OPT_FAST=-O1 OPT_GLOBAL=-O1,$(SIM_FLAGS))
+MUTANT_FLAGS := $(subst OPT_FAST=$(SIM_OPT),OPT_FAST=-O1,$(SIM_FLAGS))
 .PHONY: mutants
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants $(JOBS) $(MUTANT_FLAGS)
@@ -97,9 +116,10 @@ formal:
 # CI
 # The six CI targets run side by side, each as it runs alone and each to its end, and a failure of any
 # fails ci. Test, lint, elab and formal start at once at the normal priority. The last three are short
-# and end while test builds. Coverage and then the mutants run at the lowest priority on the cores that
-# the others leave idle, so they do not slow down the 40-slot run that test starts first. The output
-# of each target is printed in one block when it ends, and the verdict of every target at the end.
+# and end while test builds. Coverage and the mutants run beside each other at the lowest priority on
+# the cores that the others leave idle, so they do not slow down the 40-slot run that test starts
+# first. The output of each target is printed in one block when it ends, and the verdict of every
+# target at the end.
 CI_TARGETS := test lint elab formal coverage mutants
 ci:
 	mkdir -p $(BUILD)
@@ -109,7 +129,7 @@ ci:
 
 .PHONY: ci-background $(addprefix ci-,$(CI_TARGETS))
 ci-background:
-	nice -n 19 $(MAKE) -k -j 1 ci-coverage ci-mutants
+	nice -n 19 $(MAKE) -k -j 2 ci-coverage ci-mutants
 
 $(addprefix ci-,$(CI_TARGETS)): ci-%:
 	@echo "make $*"

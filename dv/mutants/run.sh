@@ -18,8 +18,9 @@ mkdir -p "$out"
 
 # Rebuilds differ in a file or two of the Verilator output, so ccache takes the rest. Each build
 # runs in its own folder with relative paths, so that the generated sources match between them.
+# The cache of make is used where one is set, because it already holds the simulator runtime.
 if command -v ccache >/dev/null; then
-  export CCACHE_DIR="$out/ccache" CCACHE_BASEDIR="$out" CCACHE_NOHASHDIR=1
+  export CCACHE_DIR="${CCACHE_DIR:-$out/ccache}" CCACHE_BASEDIR="$out" CCACHE_NOHASHDIR=1
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
   flags+=(-MAKEFLAGS OBJCACHE=ccache)
 else

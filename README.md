@@ -73,12 +73,14 @@ Test command: `make ci`
 | `make pnr` | layout of every unit with the OpenROAD flow, two at a time, outside CI, results in `doc/layout.rst` |
 | `make gate` | one top-level test and the X check from reset on the netlists of `make synth`, outside CI, results in `doc/gate_level.rst` |
 
-`make ci` starts test, lint, elab and formal at once. Coverage and then the mutants run beside them
-at the lowest priority (`nice -n 19`), so they take the cores that the 40-slot run and the other
-tests leave idle without slowing them down. On two cores they mostly wait until `make test` ends.
-`JOBS`, by default the number of cores, sets the parallel runs and build jobs of each target. The
-time limits of the tests and mutants count processor time, which a run that waits for a core does
-not use.
+`make ci` starts test, lint, elab and formal at once. Coverage and the mutants run beside them and
+beside each other at the lowest priority (`nice -n 19`), so they take the cores that the 40-slot run
+and the other tests leave idle without slowing them down. On two cores they mostly wait until
+`make test` ends. `JOBS`, by default the number of cores, sets the parallel runs and build jobs of
+each target. The time limits of the tests and mutants count processor time, which a run that waits
+for a core does not use. Every Verilator build compiles through one ccache in `build/ccache`, so the
+simulator runtime is compiled once per run and the mutant builds reuse every file that their fault
+leaves unchanged.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Bitwuzla, eqy, ccache,
 Python 3 with NumPy, the OpenROAD flow scripts with ASAP7 and Icarus Verilog 13. `.ci/run` installs
@@ -126,10 +128,61 @@ Per-unit coverage, the cover points and every mutant row's outcome are in `doc/t
 | lint, elab, test and coverage, commit 66e1d53, pinned to 2 cores | 2 (`JOBS=2`) | 48.3 min | 90.0 min |
 | formal and mutants, commit 1bdf9a8, pinned to 2 cores | 2 (`JOBS=2`) | 19.7 min | 37.2 min |
 
-The first run is the only one of the current command. Its six targets all passed, and its CPU time
-is that of `.ci/run` and everything it started. `make ci` has not been timed on 2 cores, where
-coverage and the mutants wait for `make test`, so it should take about as long as the two older
-2-core runs together (68.0 minutes).
+The first run is the latest of the whole command. Its six targets all passed, and its CPU time is
+that of `.ci/run` and everything it started. The command has changed since (see below) and has not
+been timed whole again, on 8 cores or on 2.
+
+Nearly all of that run's processor time went to simulation and to C++ compiles:
+
+| Part of the 2393c0b run | CPU time | Make target |
+|---|---|---|
+| 40-slot run | 17.1 min | `make test` |
+| Other unit and top-level tests | 32.5 min | `make test` |
+| The same tests in the instrumented build | 51.2 min | `make coverage` |
+| Proofs | 1.9 min | `make formal` |
+| Builds, mutants, lint, elaboration and reports | about 73 min | all |
+
+We timed single pieces at `JOBS=2` on this machine with two layout runs (6 cores) and other work
+busy beside them. The load was 12 to 15 on 8 cores, so a single run can vary by 30% in CPU time and
+only runs side by side are compared.
+
+| Piece | CPU time | Wall time | Make target |
+|---|---|---|---|
+| Top-level testbench build, C++ `-O2` | 408 s | 4.0 min | `make test` |
+| The same at `-O1` (not adopted, its runs took about 7% longer side by side) | 204 s | 2.4 min | |
+| Top-level coverage build at `-O1` | 252 s | 2.7 min | `make coverage` |
+| The same at `-O2` (not adopted, its runs were no faster) | 510 s | 6.4 min | |
+| Beamformer unit testbench build, `-O2` | 73 s | 1.2 min | `make test` |
+| Simulator runtime (four files at `-O2`), compiled in every build before | 25 s | | all |
+| Mutant baseline (top level and ingress unit) and rows M02, M04 and M14, empty cache | 592 s | 6.2 min | `make mutants` |
+| Baseline and row M02 again, cache filled | 69 s | 1.1 min | `make mutants` |
+| Baseline (top level, ingress and compressor units) and rows M02, M04 and M11, in the cache of a test build | 377 s | 3.8 min | `make mutants` |
+| Lint at both sizes | 31 s | 0.5 min | `make lint` |
+| Elaboration checks | 54 s | 0.9 min | `make elab` |
+| `dl_beam_partial` in the test build and in the coverage build | 60 s and 97 s | | `make test`, `make coverage` |
+
+A mutant row whose fault leaves the design's main header alone costs about 25 s of Verilator time
+and a few recompiled files. A row that changes the header (M14, M18 and M23) misses the cache in
+every file and takes as long as a baseline build.
+
+A profile of the 40-slot run puts 78% of its time in the design's clocked logic and concurrent
+assertions, which Verilator evaluates together, 9% in the sampling and assertion-control calls of
+the assertions and under 4% in the testbench processes and the C model. The C++ optimization level
+hardly changes it, so its rate is bound by the design and its assertions, not by the testbench.
+
+These changes followed:
+
+- Every build goes through one ccache, and the simulator runtime is always compiled at `-O2`, so it
+  is compiled once per run for the plain builds and once for the instrumented ones.
+- `make test` builds the unit testbenches and the register check beside the top level, so the
+  40-slot run no longer waits for five unit builds and the register build one after another.
+- Coverage and the mutants run side by side rather than one after the other, so the mutants use
+  the cores that the longest coverage runs leave idle.
+
+Together they save about 3.5 CPU minutes of runtime compiles and a few percent of the coverage
+runs, which now call an optimized runtime. On 8 cores the wall time should fall further, because
+the mutants of the 2393c0b run started only when coverage ended and took its last 8.3 minutes. On 2 cores `make ci` takes
+at least half its processor time, and the older 2-core runs above already used 127 CPU minutes.
 
 ### Synthesis, layout and gate level
 
@@ -158,9 +211,12 @@ coverage and the mutants wait for `make test`, so it should take about as long a
 
 - The 30-minute aim for CI on 8 cores is missed by half a minute: `.ci/run` took 30.5 minutes on
   8 cores with the layout runs stopped, while gate-level runs used 2 cores for about 12 of those
-  minutes (see "CI time").
+  minutes (see "CI time"). The command has been changed since to save time and has not been timed
+  whole again. On 2 cores it needs well over an hour, because it takes at least half of its
+  processor time.
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
+  The profile in "CI time" finds the time in the design and its assertions, not in the testbench.
 - Layout is not complete, so release 1.0 is not declared. `gfh_bfp_decomp` passes on commit 55fd50c
   and the part `gfh_cmac` on commit 09a71ec, whose RTL is unchanged since. The layouts of the time
   base and the play-out had not ended when this was written, and the glue runs of the
