@@ -179,9 +179,12 @@ These changes followed:
 - Coverage and the mutants run side by side rather than one after the other, so the mutants use
   the cores that the longest coverage runs leave idle.
 
-Together they save about 3.5 CPU minutes of runtime compiles and a few percent of the coverage
-runs, which now call an optimized runtime. On 8 cores the wall time should fall further, because
-the mutants of the 2393c0b run started only when coverage ended and took its last 8.3 minutes. On 2 cores `make ci` takes
+Measured the same way, the builds of `make test` (top level, five units and the register check)
+went from 786 s of CPU time and 7.9 minutes to 739 s and 5.8 minutes, and the builds of
+`make coverage` from 623 s and 4.7 minutes to 562 s and 4.3 minutes. Coverage runs with the `-O2`
+runtime took as long as before, within the noise of three runs side by side. On 8 cores the wall
+time should fall further, because the mutants of the 2393c0b run started only when coverage ended
+and took its last 8.3 minutes. On 2 cores `make ci` takes
 at least half its processor time, and the older 2-core runs above already used 127 CPU minutes.
 
 ### Synthesis, layout and gate level
