@@ -103,6 +103,13 @@ export PDN_TCL = $(GFH_ROOT)/syn/pdn_glue.tcl
 export GFH_PART_CELLS = $(SYNTH_BLACKBOXES)
 endif
 
+# PLACEMENT OF GLUE RUNS
+# Repair can put a buffer of a long net over a part, more than 25 um from the nearest free row, which is
+# past the default reach of detailed placement (500 sites, 100 rows), so glue runs allow twice that.
+ifneq ($(GFH_PARTS),)
+export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 200}
+endif
+
 # SETTINGS
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY_LB_ADDON = 0.20
