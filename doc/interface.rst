@@ -666,11 +666,20 @@ for that PRB. PRBs with no UL section are not sent. Each PRB of each layer is co
 carrier's width for that slot. The block holds two symbols, so uplink symbol n's data must be sent
 before symbol n + 2 is captured, which the transmit window limit in "Gascoyne-FH registers" ensures.
 
+Capture takes the PRB count, layers and width of carrier c for n's slot once per carrier-symbol, in
+the cycle after the first beat of its packet is presented on radio RX. A ``CAR_CFG`` write whose
+``PREADY`` cycle is that beat's cycle or earlier therefore applies to (c, n), and a later one does not.
+PRBs at or past that PRB count are not captured, and layers at or above those layers are not
+compressed.
+
 Packets
 ~~~~~~~
 
 When the capture of carrier-symbol (c, n) starts, the accepted UL sections of every layer of c for n
-become packets. A section is sent as packets of at most k PRBs, where k depends on the MTU and the width:
+become packets, with the PRB count, layers and width that capture took for (c, n). A carrier-symbol
+that is not captured, for example because its carrier is disabled for the slot, makes no packets, and
+its sections are not counted. A section is sent as packets of at most k PRBs, where k depends on the
+MTU and the width:
 
 .. list-table:: PRBs per packet (k)
    :header-rows: 1
@@ -713,6 +722,13 @@ is L = 14 + 4 (if tagged) + 16 + p × PRB bytes, padded to 60.
 
 Each UL stream queues at most 128 sections. A section that finds its stream's queue full is dropped
 whole and counted once in that stream's ``TX_DROP_GRANT``.
+
+A section of (c, n) whose layer is at or above the layers that capture took, or whose last PRB is at
+or past the PRB count that capture took, is also dropped whole and counted once in its stream's
+``TX_DROP_GRANT``. No packet therefore carries a PRB that was not captured for its symbol. This test
+comes before the flush of a time step, so such a section is never counted in ``STEP_DISCARD``. The
+section table keeps such sections out in normal operation, and only a ``CAR_CFG`` write that meets a
+time step can let one through (see "Configuration changes").
 
 The packets of one stream and symbol leave in section arrival order and, within a section, in PRB
 order. Across streams the packet with the earliest deadline goes first among those whose PRBs have all
@@ -781,6 +797,18 @@ once and is never pending. The other registers apply as soon as their group is w
 meets a section that waits in the section table's record queue is given under "Sections", and how it
 meets a section already in the table under "Play-out".
 
+In the uplink a write can change the slot of an accepted section, or of a carrier-symbol being
+captured, only after a backward time step of two slots or more, because the UL consumer's slot
+follows the step at once and the write applies from s_w + 2 on. We handle the two cases as follows:
+
+- A carrier-symbol of that slot captured after the step finds none of the sections accepted before
+  it, because the step has taken the slot out of the UL table (see "Time steps"). Those sections make
+  no packets and are not counted, whether the write shrinks the carrier, removes the section's layer,
+  disables the carrier or changes the width.
+- A carrier-symbol whose capture took its configuration before the write keeps that configuration
+  for every PRB and packet. Its packets carry the width it was captured with, and any of its
+  sections that do not fit it are dropped and counted as given under "Packets".
+
 Time steps
 ----------
 
@@ -846,6 +874,10 @@ Where requests meet
    * - Time step against a UL section leaving its record queue
      - a section that leaves in cycle N + 1 or earlier meets the consumer's slot before the step, one
        that leaves in N + 2 or later the slot after it (see "Time step against a queued UL section")
+   * - ``CAR_CFG`` write that changes the slot of a UL carrier-symbol, completing before, in, or
+       after the cycle in which the first beat of its radio RX packet is presented
+     - before or in: capture and its packets use the new configuration; after: they use the previous
+       one, and a section that does not fit it is dropped whole and counted in ``TX_DROP_GRANT``
    * - ``CAR_CFG`` write to a carrier whose previous change has not yet taken effect
      - ``PSLVERR`` in the normal wait states, nothing changes but ``STATUS.REASON`` (14) and
        ``IRQ_STATUS.CAR_PENDING``
