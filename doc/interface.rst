@@ -797,9 +797,10 @@ once and is never pending. The other registers apply as soon as their group is w
 meets a section that waits in the section table's record queue is given under "Sections", and how it
 meets a section already in the table under "Play-out".
 
-In the uplink a write can change the slot of an accepted section, or of a carrier-symbol being
-captured, only after a backward time step of two slots or more, because the UL consumer's slot
-follows the step at once and the write applies from s_w + 2 on. We handle the two cases as follows:
+In the uplink a write can change slot y of an accepted section, or of a carrier-symbol being
+captured, only after a backward time step has taken the time base to slot y − 2 or earlier, because
+the write applies from s_w + 2 on. The UL consumer's slot follows that step at once. We handle the two
+cases as follows:
 
 - A carrier-symbol of that slot captured after the step finds none of the sections accepted before
   it, because the step has taken the slot out of the UL table (see "Time steps"). Those sections make
