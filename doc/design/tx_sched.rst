@@ -33,14 +33,23 @@ capture order, so each queue is already in deadline order.
 
 On a capture start (c, n) the copier decodes n without a divider. slot = (n × 74,899) >> 20 is exact
 over the whole period, the symbol is n − 14 × slot, and the deadline is slot × 307,200 + the end of
-the symbol in its slot + txwin, reduced modulo P once. This takes 6 cycles. Layers and width come from
-``car_cfg_for_slot`` for n's slot.
+the symbol in its slot + txwin, reduced modulo P once. This takes 6 cycles. The PRB count, layers and
+width come with the capture start (``i_cap_start_cfg``) and are kept in its queue entry. The copier
+never reads the carrier registers, because a ``CAR_CFG`` write after a backward time step can change
+n's slot while the capture start waits, and the packets must match the PRBs that capture wrote.
 
-For each layer below the layer count the copier reads list entry 0, which also returns the count, and
-then the rest of the list back to back. A layer with c entries takes c + 4 cycles, so a capture start
-takes at most 8 + 4 × 68 = 280 cycles, against the 24 cycles that separate the starts of the two
-carriers at the least. The queue of capture starts holds 4. Capture starts come at most two per
-symbol period, plus two after a time step, so it cannot fill.
+For each of the 4 layers the copier reads list entry 0, which also returns the count, and then the
+rest of the list back to back. A layer with c entries takes c + 4 cycles, so a capture start takes at
+most 8 + 4 × 68 = 280 cycles, against the 24 cycles that separate the starts of the two carriers at the
+least. The queue of capture starts holds 4. Capture starts come at most two per symbol period, plus
+two after a time step, so it cannot fill.
+
+Layers at or above the captured layer count are read too, so that a section left on such a layer is
+counted. A section is unfit when its layer is at or above the captured layers or start + count is
+past the captured PRB count. An unfit section goes out with ``o_desc_unfit`` and is counted in the
+stream's ``CU_TX_DROP_GRANT`` instead of being queued, ahead of any flush. The section table admits
+such a section only in the few cycles between a ``CAR_CFG`` write and the table following the time
+step that made the write possible.
 
 The copier also computes the packet count of each section, ceil(num / k), by comparing num with the
 multiples 1k to 9k. A descriptor for a full queue is dropped and counted in the stream's
@@ -127,7 +136,8 @@ Time steps
 ----------
 
 ``i_flush`` empties every queue and head, and marks the capture starts still waiting and the one being
-copied, whose remaining sections are counted instead of queued. Each queue keeps the number of packets
+copied, whose remaining sections are counted instead of queued. A descriptor that reaches the copier
+output in the flush cycle is counted as well, since the queues empty in that cycle. Each queue keeps the number of packets
 it still has to send, so the flush adds exactly the queued packets to ``C_STEP_DISCARD``. A flush can
 discard more than a counter increment carries in one cycle, so the total is paid out at up to 511 per
 cycle. A capture start in the flush cycle itself is kept. A grant already in the grant register stays.
@@ -138,7 +148,7 @@ cycle. A capture start in the flush cycle itself is kept. A grant already in the
    * - Counter or flag
      - Event
    * - ``CU_TX_DROP_GRANT`` of the stream
-     - a packet dropped at the decision, or a descriptor refused by a full queue
+     - a packet dropped at the decision, or a section refused by a full queue or unfit for its capture
    * - ``C_STEP_DISCARD``
      - packets dropped by a flush
    * - ``IRQ_TX_DROP``

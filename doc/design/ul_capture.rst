@@ -51,6 +51,11 @@ Each carrier-symbol records its capture flag, symbol index, PRB count, layer cou
 that register by carrier. Carrier c's next carrier-symbol comes a symbol period later, well after the
 last write of the previous one.
 
+The configuration is sampled once, in the cycle after the first beat, and travels with the capture
+start to the transmit scheduler. A ``CAR_CFG`` write can change n's slot after that only behind a
+backward time step of two slots or more, and then the PRBs, the compression and the packets all keep
+what capture took.
+
 Lookups ahead of the data
 -------------------------
 
@@ -167,6 +172,8 @@ Outputs to the scheduler and the tables
      - Behaviour
    * - ``o_cap_start``, ``o_cap_start_carrier``, ``o_cap_start_sym``
      - one-cycle pulse 4 cycles after the first beat of a captured carrier-symbol is presented
+   * - ``o_cap_start_cfg``
+     - PRB count, layers and width from the context register, valid with ``o_cap_start``
    * - ``o_progress[c]``, ``o_progress_sym[c]``
      - PRBs of the symbol complete in the buffer. Set to 0 and the new symbol with the capture start,
        then counted up the cycle after each PRB's last word is written. A PRB is counted 35 cycles

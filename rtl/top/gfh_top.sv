@@ -212,6 +212,7 @@ module gfh_top
   logic                                                         cap_start;
   logic           [       CAR_W-1:0]                            cap_start_carrier;
   sym_idx_t                                                     cap_start_sym;
+  car_cfg_t                                                     cap_start_cfg;
   logic           [    NCARRIER-1:0][     NPRB_W-1:0]           cap_progress;
   sym_idx_t       [    NCARRIER-1:0]                            cap_progress_sym;
   logic                                                         cap_flush;
@@ -603,6 +604,7 @@ module gfh_top
       .o_cap_start        (cap_start),
       .o_cap_start_carrier(cap_start_carrier),
       .o_cap_start_sym    (cap_start_sym),
+      .o_cap_start_cfg    (cap_start_cfg),
       .o_progress         (cap_progress),
       .o_progress_sym     (cap_progress_sym),
       .o_flush            (cap_flush),
@@ -622,10 +624,10 @@ module gfh_top
       .i_rst_n            (i_rst_n),
       .i_tb               (tb),
       .i_cfg              (cfg),
-      .i_car              (car),
       .i_cap_start        (cap_start),
       .i_cap_start_carrier(cap_start_carrier),
       .i_cap_start_sym    (cap_start_sym),
+      .i_cap_start_cfg    (cap_start_cfg),
       .i_progress         (cap_progress),
       .i_progress_sym     (cap_progress_sym),
       .i_flush            (cap_flush),

@@ -2,16 +2,16 @@
 module gfh_tx_copy
   import gfh_pkg::*;
 (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input car_cfg_sched_t [NCARRIER-1:0] i_car,
-    input logic           [  CYCW_W-1:0] i_txwin,
-    input logic                          i_jumbo,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [CYCW_W-1:0] i_txwin,
+    input logic              i_jumbo,
 
     // CAPTURE STARTS AND FLUSH
     input logic                 i_cap_start,
     input logic     [CAR_W-1:0] i_cap_start_carrier,
     input sym_idx_t             i_cap_start_sym,
+    input car_cfg_t             i_cap_start_cfg,
     input logic                 i_flush,
 
     // UL SECTION LISTS
@@ -25,6 +25,7 @@ module gfh_tx_copy
 
     // DESCRIPTORS
     output logic                       o_desc_valid,
+    output logic                       o_desc_unfit,   // to be dropped, not queued
     output logic     [   STREAM_W-1:0] o_desc_stream,
     output ul_desc_t                   o_desc,
     output logic     [SECT_PKTS_W-1:0] o_desc_pkts,
@@ -44,6 +45,7 @@ module gfh_tx_copy
   typedef struct packed {
     logic [CAR_W-1:0] carrier;
     sym_idx_t         sym_idx;
+    car_cfg_t         cfg;      // as captured
     logic             discard;
   } event_t;
 
@@ -83,6 +85,7 @@ module gfh_tx_copy
         event_r[ev_wr_r[EV_PTR_W-1:0]] <= '{
             carrier: i_cap_start_carrier,
             sym_idx: i_cap_start_sym,
+            cfg: i_cap_start_cfg,
             discard: 1'b0
         };
         ev_wr_r <= ev_wr_r + 1'b1;
@@ -93,31 +96,27 @@ module gfh_tx_copy
 
   // SYMBOL DECODE
   // slot = (index * 74,899) >> 20 is exact for every index of the period.
-  logic      [      CAR_W-1:0] cur_carrier_r;
-  sym_idx_t                    cur_idx_r;
-  logic                        cur_discard_r;
-  logic      [     PROD_W-1:0] prod_high_r;
-  logic      [     PROD_W-1:0] prod_low_r;
-  slot_idx_t                   slot1_r;
-  sym_idx_t                    idx1_r;
-  sym_idx_t                    idx2_r;
-  slot_idx_t                   slot2_r;
-  logic      [      SYM_W-1:0] sym2_r;
-  logic      [     TIME_W-1:0] air_high_r;
-  logic      [     TIME_W-1:0] air_low_r;
-  slot_idx_t                   slot3_r;
-  logic      [      SYM_W-1:0] sym3_r;
-  logic      [     TIME_W-1:0] air_slot_r;
-  logic      [           18:0] sym_end_r;
-  car_cfg_t                    cfg3;
-  logic      [LAYER_CNT_W-1:0] layers4_r;
-  logic      [    WIDTH_W-1:0] width4_r;
-  slot_idx_t                   slot4_r;
-  logic      [      SYM_W-1:0] sym4_r;
-  logic      [       TIME_W:0] deadline_sum_r;
-  time_t                       deadline_r;
-
-  assign cfg3 = car_cfg_for_slot(i_car[cur_carrier_r], slot3_r);
+  logic      [ CAR_W-1:0] cur_carrier_r;
+  sym_idx_t               cur_idx_r;
+  car_cfg_t               cur_cfg_r;
+  logic                   cur_discard_r;
+  logic      [PROD_W-1:0] prod_high_r;
+  logic      [PROD_W-1:0] prod_low_r;
+  slot_idx_t              slot1_r;
+  sym_idx_t               idx1_r;
+  sym_idx_t               idx2_r;
+  slot_idx_t              slot2_r;
+  logic      [ SYM_W-1:0] sym2_r;
+  logic      [TIME_W-1:0] air_high_r;
+  logic      [TIME_W-1:0] air_low_r;
+  slot_idx_t              slot3_r;
+  logic      [ SYM_W-1:0] sym3_r;
+  logic      [TIME_W-1:0] air_slot_r;
+  logic      [      18:0] sym_end_r;
+  slot_idx_t              slot4_r;
+  logic      [ SYM_W-1:0] sym4_r;
+  logic      [  TIME_W:0] deadline_sum_r;
+  time_t                  deadline_r;
 
   always_ff @(posedge i_clk) begin
     prod_high_r <= (PROD_W'(cur_idx_r) << 16) + (PROD_W'(cur_idx_r) << 13) +
@@ -141,8 +140,6 @@ module gfh_tx_copy
 
     slot4_r <= slot3_r;
     sym4_r <= sym3_r;
-    layers4_r <= cfg3.layers;
-    width4_r <= cfg3.width;
     deadline_sum_r <= (TIME_W + 1)'(air_slot_r) + (TIME_W + 1)'(sym_end_r) + (TIME_W + 1)'(i_txwin);
 
     deadline_r <= (deadline_sum_r >= PERIOD) ? TIME_W'(deadline_sum_r - PERIOD) :
@@ -150,12 +147,14 @@ module gfh_tx_copy
   end
 
   // LIST READS
-  // Index 0 of each layer brings the count, then the rest of the list follows back to back.
+  // Index 0 of each layer brings the count, then the rest of the list follows back to back. Every
+  // layer is read, because a section on a layer that capture did not take must still be counted.
   logic      [     WAIT_W-1:0] wait_r;
   logic      [    LAYER_W-1:0] layer_r;
   logic      [      IDX_W-1:0] idx_r;
   logic      [    COUNT_W-1:0] count_r;
   logic      [LAYER_CNT_W-1:0] layers_r;
+  logic      [     NPRB_W-1:0] prb_r;
   slot_idx_t                   slot_r;
   logic      [      SYM_W-1:0] sym_r;
   logic      [    WIDTH_W-1:0] width_r;
@@ -166,7 +165,7 @@ module gfh_tx_copy
   logic                        last_layer;
 
   assign req = (state_r == ST_FIRST) || (state_r == ST_BURST);
-  assign last_layer = (LAYER_CNT_W'(layer_r) == layers_r - 1'b1);
+  assign last_layer = (layer_r == LAYER_W'(NLAYER - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,10 +234,12 @@ module gfh_tx_copy
     if (ev_pop) begin
       cur_carrier_r <= event_r[ev_rd_r[EV_PTR_W-1:0]].carrier;
       cur_idx_r <= event_r[ev_rd_r[EV_PTR_W-1:0]].sym_idx;
+      cur_cfg_r <= event_r[ev_rd_r[EV_PTR_W-1:0]].cfg;
     end
     if (state_r == ST_DECODE && wait_r == WAIT_W'(DECODE_LAT)) begin
-      layers_r <= layers4_r;
-      width_r <= width4_r;
+      layers_r <= cur_cfg_r.layers;
+      prb_r <= cur_cfg_r.prb;
+      width_r <= cur_cfg_r.width;
       slot_r <= slot4_r;
       sym_r <= sym4_r;
       sym_deadline_r <= deadline_r;
@@ -257,6 +258,8 @@ module gfh_tx_copy
   logic [     STREAM_W-1:0] resp_stream_r[SECT_LIST_LAT];
   logic [        IDX_W-1:0] resp_idx_r   [SECT_LIST_LAT];
   logic                     keep;
+  logic                     unfit;
+  logic [         NPRB_W:0] resp_end;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -279,11 +282,19 @@ module gfh_tx_copy
 
   assign resp_valid = resp_wait_r[SECT_LIST_LAT-1];
   assign first_resp = resp_valid && resp_first_r[SECT_LIST_LAT-1];
-  // The beam and the band width matter only to capture.
+  // The beam matters only to capture.
   logic unused_fields;
-  assign unused_fields = ^{i_list_sect.beam_id, cfg3.prb};
+  assign unused_fields = ^i_list_sect.beam_id;
 
   assign keep = resp_valid && (COUNT_W'(resp_idx_r[SECT_LIST_LAT-1]) < i_list_count);
+
+  // CAPTURED RANGE
+  // A section accepted against another configuration of its slot, which only a carrier change
+  // around a time step allows, may lie past the PRBs or layers that capture took. It is dropped
+  // rather than sent with PRBs that were never captured for its symbol.
+  assign resp_end = (NPRB_W + 1)'(i_list_sect.start_prb) + (NPRB_W + 1)'(i_list_sect.num_prb);
+  assign unfit = (LAYER_CNT_W'(resp_stream_r[SECT_LIST_LAT-1][LAYER_W-1:0]) >= layers_r) ||
+      (resp_end > (NPRB_W + 1)'(prb_r));
 
   // PACKETS PER SECTION
   // ceil(num / k) without a divider: one more than the multiples of k below num.
@@ -308,6 +319,7 @@ module gfh_tx_copy
 
   // DESCRIPTOR OUT
   logic                       desc_valid_r;
+  logic                       desc_unfit_r;
   logic                       discard_r;
   logic     [SECT_PKTS_W-1:0] pkts_r;
   logic     [   STREAM_W-1:0] desc_stream_r;
@@ -318,12 +330,13 @@ module gfh_tx_copy
       desc_valid_r <= 1'b0;
       discard_r <= 1'b0;
     end else begin
-      desc_valid_r <= keep && !cur_discard_r && !i_flush;
-      discard_r <= keep && (cur_discard_r || i_flush);
+      desc_valid_r <= keep && (unfit || (!cur_discard_r && !i_flush));
+      discard_r <= keep && !unfit && (cur_discard_r || i_flush);
     end
   end
 
   always_ff @(posedge i_clk) begin
+    desc_unfit_r <= unfit;
     desc_stream_r <= resp_stream_r[SECT_LIST_LAT-1];
     pkts_r <= sect_pkts;
     desc_r <= '{
@@ -336,11 +349,17 @@ module gfh_tx_copy
     };
   end
 
-  assign o_desc_valid   = desc_valid_r;
+  // A section that reaches the output in the flush cycle itself is counted, not queued, because
+  // the queues empty in that cycle.
+  logic flush_out;
+
+  assign flush_out      = desc_valid_r && !desc_unfit_r && i_flush;
+  assign o_desc_valid   = desc_valid_r && !flush_out;
+  assign o_desc_unfit   = desc_unfit_r;
   assign o_desc_stream  = desc_stream_r;
   assign o_desc         = desc_r;
   assign o_desc_pkts    = pkts_r;
-  assign o_discard_pkts = discard_r ? pkts_r : '0;
+  assign o_discard_pkts = (discard_r || flush_out) ? pkts_r : '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -355,8 +374,16 @@ module gfh_tx_copy
 
   a_layers_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ST_FIRST |-> layers_r != '0 && layers_r <= LAYER_CNT_W'(NLAYER))
-  else $error("gfh_tx_copy: carrier with %0d layers", layers_r);
+    state_r == ST_FIRST |-> layers_r != '0 && layers_r <= LAYER_CNT_W'(NLAYER) && prb_r != '0)
+  else $error("gfh_tx_copy: captured carrier with %0d layers and %0d PRBs", layers_r, prb_r);
+
+  // Every queued section lies inside what capture took for its symbol
+  a_queued_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_desc_valid && !o_desc_unfit |->
+        ((NPRB_W + 1)'(o_desc.start_prb) + (NPRB_W + 1)'(o_desc.num_prb) <=
+         (NPRB_W + 1)'(prb_r)) && (LAYER_CNT_W'(o_desc_stream[LAYER_W-1:0]) < layers_r))
+  else $error("gfh_tx_copy: section queued outside the captured PRBs or layers");
 `endif
 
 endmodule

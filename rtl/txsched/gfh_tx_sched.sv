@@ -2,16 +2,16 @@
 module gfh_tx_sched
   import gfh_pkg::*;
 (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input tb_state_t                     i_tb,
-    input cfg_t                          i_cfg,
-    input car_cfg_sched_t [NCARRIER-1:0] i_car,
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input tb_state_t i_tb,
+    input cfg_t      i_cfg,
 
     // CAPTURE
     input logic                                i_cap_start,
     input logic     [   CAR_W-1:0]             i_cap_start_carrier,
     input sym_idx_t                            i_cap_start_sym,
+    input car_cfg_t                            i_cap_start_cfg,
     input logic     [NCARRIER-1:0][NPRB_W-1:0] i_progress,
     input sym_idx_t [NCARRIER-1:0]             i_progress_sym,
     input logic                                i_flush,
@@ -70,6 +70,7 @@ module gfh_tx_sched
 
   // LIST COPY
   logic                       desc_valid;
+  logic                       desc_unfit;
   logic     [   STREAM_W-1:0] desc_stream;
   ul_desc_t                   desc;
   logic     [SECT_PKTS_W-1:0] desc_pkts;
@@ -78,12 +79,12 @@ module gfh_tx_sched
   gfh_tx_copy u_copy (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_car              (i_car),
       .i_txwin            (i_cfg.ul_txwin),
       .i_jumbo            (i_cfg.jumbo),
       .i_cap_start        (i_cap_start),
       .i_cap_start_carrier(i_cap_start_carrier),
       .i_cap_start_sym    (i_cap_start_sym),
+      .i_cap_start_cfg    (i_cap_start_cfg),
       .i_flush            (i_flush),
       .o_list_req         (o_list_req),
       .o_list_stream      (o_list_stream),
@@ -93,6 +94,7 @@ module gfh_tx_sched
       .i_list_sect        (i_list_sect),
       .i_list_count       (i_list_count),
       .o_desc_valid       (desc_valid),
+      .o_desc_unfit       (desc_unfit),
       .o_desc_stream      (desc_stream),
       .o_desc             (desc),
       .o_desc_pkts        (desc_pkts),
@@ -124,8 +126,11 @@ module gfh_tx_sched
 
     logic enq;
 
-    assign enq = desc_valid && (desc_stream == STREAM_W'(s)) && !queue_full[s];
-    assign enq_drop[s] = desc_valid && (desc_stream == STREAM_W'(s)) && queue_full[s];
+    logic to_stream;
+
+    assign to_stream = desc_valid && (desc_stream == STREAM_W'(s));
+    assign enq = to_stream && !queue_full[s] && !desc_unfit;
+    assign enq_drop[s] = to_stream && (queue_full[s] || desc_unfit);
 
     gfh_tx_queue #(
         .DEPTH(QUEUE_DEPTH)

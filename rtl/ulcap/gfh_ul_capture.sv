@@ -46,6 +46,7 @@ module gfh_ul_capture
     output logic                                o_cap_start,
     output logic     [   CAR_W-1:0]             o_cap_start_carrier,
     output sym_idx_t                            o_cap_start_sym,
+    output car_cfg_t                            o_cap_start_cfg,
     output logic     [NCARRIER-1:0][NPRB_W-1:0] o_progress,
     output sym_idx_t [NCARRIER-1:0]             o_progress_sym,
     output logic                                o_flush,
@@ -303,6 +304,7 @@ module gfh_ul_capture
   logic                  cap_start_r;
   logic      [CAR_W-1:0] cap_carrier_r;
   sym_idx_t              cap_sym_r;
+  car_cfg_t              cap_cfg_r;
   logic                  discard_r;
   logic                  boundary_r;
   logic                  boundary_seen_r;
@@ -319,6 +321,7 @@ module gfh_ul_capture
       cap_start_r <= 1'b0;
       cap_carrier_r <= '0;
       cap_sym_r <= '0;
+      cap_cfg_r <= '0;
       discard_r <= 1'b0;
       boundary_r <= 1'b0;
       boundary_seen_r <= 1'b0;
@@ -339,6 +342,7 @@ module gfh_ul_capture
         };
         cap_carrier_r <= dec2_carrier_r;
         cap_sym_r <= dec2_idx_r;
+        cap_cfg_r <= dec2_cfg_r;
         if (capture) begin
           last_idx_r[dec2_carrier_r]   <= dec2_idx_r;
           last_valid_r[dec2_carrier_r] <= 1'b1;
@@ -355,6 +359,7 @@ module gfh_ul_capture
   assign o_cap_start         = cap_start_r;
   assign o_cap_start_carrier = cap_carrier_r;
   assign o_cap_start_sym     = cap_sym_r;
+  assign o_cap_start_cfg     = cap_cfg_r;
   assign o_ws_boundary       = boundary_r;
   assign o_ws_boundary_slot  = boundary_slot_r;
   assign o_flush             = flush_r;
