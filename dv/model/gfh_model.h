@@ -358,8 +358,10 @@ int gfh_model_jb_read(gfh_model_t *m, int stream, uint32_t sym_idx, int prb, gfh
 /* DOWNLINK PLAY-OUT */
 /*
  * Sets the play-out head. A forward move counts the allocated PRBs of the symbols passed over as
- * missing, in every layer of both carriers, where their slot is still in the table. Ring slots
- * outside [head, head + 5] are emptied.
+ * missing, in every layer of both carriers, where their slot is still in the table. A symbol whose
+ * play-out has started (gfh_model_dl_play) is finished and not passed over, even when it is not yet
+ * done, so the symbols passed over begin after the last one started. Ring slots outside
+ * [head, head + 5] are emptied.
  */
 void gfh_model_dl_rebase(gfh_model_t *m, uint32_t sym_idx);
 /* Head symbol, or -1 before the first rebase. */

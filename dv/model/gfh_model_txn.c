@@ -144,6 +144,7 @@ struct gfh_model {
 
   int head_valid;
   uint32_t head;
+  uint32_t play_next; /* first symbol whose play-out has not started */
   ring_slot_t ring[GFH_NSTREAM][GFH_RING];
 
   dl_out_t out[NOUT];
@@ -511,11 +512,17 @@ static void count_passed(gfh_model_t *m, uint32_t from, uint32_t to) {
 }
 
 void gfh_model_dl_rebase(gfh_model_t *m, uint32_t sym_idx) {
+  uint32_t from;
   sym_idx %= GFH_SYMS;
-  if (m->head_valid && gfh_sym_sub(sym_idx, m->head) < GFH_SYMS / 2)
-    count_passed(m, m->head, sym_idx);
+
+  /* Symbols already started finish whole, so only those after them are passed over */
+  if (m->head_valid) {
+    from = gfh_sym_sub(m->play_next, m->head) < GFH_SYMS / 2 ? m->play_next : m->head;
+    if (gfh_sym_sub(sym_idx, from) < GFH_SYMS / 2) count_passed(m, from, sym_idx);
+  }
   m->head_valid = 1;
   m->head = sym_idx;
+  m->play_next = sym_idx;
   ring_keep_window(m);
   gfh_model_cons_slot(m, GFH_DL, sym_idx / GFH_SYM_PER_SLOT);
 }
@@ -554,6 +561,7 @@ int gfh_model_dl_play(gfh_model_t *m, uint32_t sym_idx) {
   int total = 0;
   sym_idx %= GFH_SYMS;
   slot = sym_idx / GFH_SYM_PER_SLOT;
+  m->play_next = gfh_sym_add(sym_idx, 1);
   gfh_model_cons_slot(m, GFH_DL, slot);
 
   for (c = 0; c < GFH_NCARRIER; c++) {

@@ -72,6 +72,7 @@ def bind(model):
         "gfh_model_dl_rebase": ([PTR, U32], None),
         "gfh_model_dl_play": ([PTR, U32], INT),
         "gfh_model_dl_done": ([PTR, U32], None),
+        "gfh_model_dl_head": ([PTR], INT),
         "gfh_model_dl_beat": ([PTR, INT, U32, INT, ctypes.POINTER(U32), ctypes.POINTER(ctypes.c_uint), ctypes.POINTER(INT)], INT),
         "gfh_model_ul_rx_beat": ([PTR, INT, U32, INT, ctypes.POINTER(U32)], None),
         "gfh_model_ul_packets": ([PTR, INT], INT),
@@ -401,6 +402,64 @@ def check_accepted_cut(model, m, c):
     c.eq("missing once passed over, every layer of both carriers", missing, [546, 546, 20])
 
 
+def check_step_playing(model, m, c):
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_carrier(m, 0, 273, 4, 9, -1)
+    model.gfh_model_cfg_carrier(m, 1, 10, 1, 9, -1)
+    model.gfh_model_cfg_windows(m, OPEN_NS, CLOSE_NS, PLAYOUT_NS, 0, 0, 0, 0)
+    model.gfh_model_set_locked(m, 1)
+    open_cyc = OPEN_NS * 384 // 625
+    x = 600
+    first = x * 14
+    in_window = (air(model, first) - open_cyc) % PERIOD
+    model.gfh_model_dl_rebase(m, first)
+    added = [model.gfh_model_section_add(m, DL, s, x, 0, 14, 1, 0, n, 9, 3, in_window) for s, n in ((0, 10), (4, 5))]
+    c.eq("sections of every symbol", added, [SECT_ACCEPT] * 2)
+
+    def missing():
+        return [model.gfh_model_counter(m, C_DL_STREAM + 8 * s + CD_MISSING) for s in (0, 4)]
+
+    data = (U32 * 4)()
+    user = ctypes.c_uint()
+    last = INT()
+
+    # forward step while symbol 1 plays: symbols 2 and 3 are passed over
+    model.gfh_model_dl_play(m, first)
+    model.gfh_model_dl_done(m, first)
+    model.gfh_model_dl_play(m, first + 1)
+    c.eq("missing of two played symbols", missing(), [20, 10])
+    model.gfh_model_dl_rebase(m, first + 4)
+    c.eq("forward step, the playing symbol not passed over", missing(), [40, 20])
+    c.eq("playing symbol still expected whole", model.gfh_model_dl_beat(m, 0, first + 1, 273 * 24 - 1, data, ctypes.byref(user), ctypes.byref(last)), 1)
+    model.gfh_model_dl_done(m, first + 1)
+    c.eq("old symbol done after the step keeps the new head", model.gfh_model_dl_head(m), first + 4)
+
+    # backward step while symbols 4 and 5 play: the head goes on after symbol 5 and nothing is passed over
+    model.gfh_model_dl_play(m, first + 4)
+    model.gfh_model_dl_play(m, first + 5)
+    model.gfh_model_dl_rebase(m, first + 6)
+    c.eq("backward step, both playing symbols not passed over", missing(), [60, 30])
+    model.gfh_model_dl_done(m, first + 4)
+    model.gfh_model_dl_done(m, first + 5)
+    c.eq("head after the backward step", model.gfh_model_dl_head(m), first + 6)
+
+    # a head set by a step and not yet started is passed over by the next step
+    model.gfh_model_dl_rebase(m, first + 8)
+    c.eq("step before the head started", missing(), [80, 40])
+
+    # a symbol played and done before the step
+    model.gfh_model_dl_play(m, first + 8)
+    model.gfh_model_dl_done(m, first + 8)
+    model.gfh_model_dl_rebase(m, first + 11)
+    c.eq("step after the last symbol is done", missing(), [110, 55])
+
+    # a step back past the last 6 symbols passes over nothing, and the symbol playing at it finishes
+    model.gfh_model_dl_play(m, first + 11)
+    model.gfh_model_dl_rebase(m, first + 2)
+    model.gfh_model_dl_done(m, first + 11)
+    c.eq("long backward step", (missing(), model.gfh_model_dl_head(m)), ([120, 60], first + 2))
+
+
 def check_playout(model, m, c, rng):
     model.gfh_model_reset(m)
     model.gfh_model_cfg_carrier(m, 0, 2, 2, 9, -1)
@@ -639,6 +698,7 @@ def main():
         check_weights(model, m, c)
         check_playout(model, m, c, rng)
         check_accepted_cut(model, m, c)
+        check_step_playing(model, m, c)
         check_uplink(model, m, c, rng)
         check_config(model, c)
     for text in c.failures:

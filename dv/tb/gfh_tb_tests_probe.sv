@@ -447,13 +447,9 @@ module gfh_tb_tests_probe;
   endfunction
 
   // Time step by jump cycles, forward or back, with its edge 65 cycles from now
-  // The model frees a symbol only when its last packet has been checked, and would count one that
-  // plays at the step as passed over. The symbols that play are therefore retired in the model at
-  // the step, because they still play whole and only those passed over count as missing.
   task automatic step_mid_play(longint jump);
     bit step;
     /*verilator no_inline_task*/
-    foreach (play_list[i]) gfh_dpi_dl_done(play_list[i]);
     tb_top.u_timing.pps_at(tadd(now_tb(), P + jump + 65), 0, step);
     if (!step) tb_fail("time step not seen by the testbench");
   endtask
