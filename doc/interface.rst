@@ -265,7 +265,8 @@ air(n + 1), and carrier 1's packet must follow it in the same symbol period (or,
 disabled, start within those 4,096 cycles). Beats of one carrier-symbol may have idle cycles between
 them, and a packet must hold whole PRBs. ``tuser[7:4]`` must equal the symbol number of n. A packet is discarded and counted once in
 ``UL_SYM_DISCARD`` when the block is unlocked, its symbol does not match, it starts outside that timing,
-its carrier is disabled, or its symbol index is not ahead of the last one captured. Beats that arrive
+its carrier is disabled, its symbol index is not ahead of the last one captured, or its first beat
+comes just before a time step (see "Time steps"). Beats that arrive
 while the core is in reset are ignored, and after a reset the first packet taken is the first one that
 starts after an idle cycle or a ``tlast``.
 
@@ -829,8 +830,17 @@ On a time step every unit finishes the symbol it is playing or capturing.
   is tested against the consumer's slot after the step.
 - Capture never captures a symbol index that is not ahead of the last one it captured. A symbol whose
   next strobe a forward step passes over has no delivery timing, so its radio RX packets are discarded
-  and counted in ``UL_SYM_DISCARD``. All queued uplink packets are dropped and counted in
-  ``STEP_DISCARD``.
+  and counted in ``UL_SYM_DISCARD``.
+- Let N be the first cycle in which "now" holds the stepped time. A radio RX packet whose first beat
+  is presented in cycle N − 3, N − 2 or N − 1 is discarded and counted once in ``UL_SYM_DISCARD``,
+  because it was mapped with the time before the step but would make its packets after it. A packet
+  whose first beat comes in cycle N or later is mapped with the stepped time, and one whose first beat
+  comes in N − 4 or earlier is captured by the rules before the step.
+- All queued uplink packets are dropped and counted in ``STEP_DISCARD``. These are the packets of every
+  carrier-symbol captured before the step (first beat in cycle N − 4 or earlier) that the transmit
+  scheduler has not yet passed to egress, including those of sections that it has not yet taken from
+  the section table. Every section of a captured carrier-symbol is therefore sent in full, or counted
+  in ``TX_DROP_GRANT`` or ``STEP_DISCARD`` for each packet not sent.
 - A pending beam commit whose target was passed applies at the next boundary with the late flag.
 
 Where requests meet
@@ -875,6 +885,11 @@ Where requests meet
    * - Time step against a UL section leaving its record queue
      - a section that leaves in cycle N + 1 or earlier meets the consumer's slot before the step, one
        that leaves in N + 2 or later the slot after it (see "Time step against a queued UL section")
+   * - Time step against the first beat of a radio RX packet, with N the first cycle of the stepped
+       time
+     - N − 4 or earlier: captured with the time before the step, and its packets not yet passed to
+       egress counted in ``STEP_DISCARD``; N − 3 to N − 1: discarded and counted in
+       ``UL_SYM_DISCARD``; N or later: mapped with the stepped time (see "Time steps")
    * - ``CAR_CFG`` write that changes the slot of a UL carrier-symbol, completing before, in, or
        after the cycle in which the first beat of its radio RX packet is presented
      - before or in: capture and its packets use the new configuration; after: they use the previous

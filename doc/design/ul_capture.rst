@@ -41,10 +41,18 @@ once in ``C_UL_SYM_DISCARD``:
   packet is carrier 1 and follows an in-window packet of carrier 0 in the same symbol period
 - carrier c has a non-zero PRB count for n's slot
 - n is ahead of the last symbol captured on carrier c, that is 0 < sym_sub(n, last) < 35,840
+- no time step (``i_tb.step``) came in the 3 cycles after the first beat, while the decision was in
+  its pipeline
 
 The last rule keeps a symbol index that comes round again after a backward time step out of the
 buffer half that may still hold its packets. After a large backward step it holds capture off until
 the time base passes the last captured symbol again.
+
+The step rule covers a first beat presented 1 to 3 cycles before the stepped time appears. Such a
+carrier-symbol was mapped with the old time, but its capture start would reach the scheduler after
+the flush, and the section table would already have dropped its slot, so its sections would be
+neither sent nor counted. Discarding it costs two flops. ``a_no_start_after_step`` checks that no
+capture start leaves in the 3 cycles after a step.
 
 Each carrier-symbol records its capture flag, symbol index, PRB count, layer count and width
 (all from ``car_cfg_for_slot`` for n's slot) in a context register of its carrier. Later stages read

@@ -367,6 +367,11 @@ module gfh_tx_copy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cap_start |-> !ev_full)
   else $error("gfh_tx_copy: capture start lost, event queue full");
 
+  // The capture unit keeps its starts out of the flush cycle
+  a_no_start_at_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_cap_start)
+  else $error("gfh_tx_copy: capture start in the flush cycle");
+
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     resp_valid |-> i_list_count <= 7'(MAX_SECT))

@@ -248,6 +248,7 @@ module gfh_ul_capture
       sym_idx_t'(ended_sym_r);
 
   logic                     dec1_valid_r;
+  logic                     dec1_step_r;
   logic                     dec1_ok_r;
   logic      [   CAR_W-1:0] dec1_carrier_r;
   slot_idx_t                dec1_slot_r;
@@ -255,6 +256,7 @@ module gfh_ul_capture
   sym_idx_t                 dec1_idx_r;
   car_cfg_t                 dec1_cfg_r;
   logic                     dec2_valid_r;
+  logic                     dec2_step_r;
   logic                     dec2_ok_r;
   logic      [   CAR_W-1:0] dec2_carrier_r;
   slot_idx_t                dec2_slot_r;
@@ -270,10 +272,14 @@ module gfh_ul_capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dec1_valid_r <= 1'b0;
+      dec1_step_r  <= 1'b0;
       dec2_valid_r <= 1'b0;
+      dec2_step_r  <= 1'b0;
     end else begin
       dec1_valid_r <= sym_first;
+      dec1_step_r  <= i_tb.step;
       dec2_valid_r <= dec1_valid_r;
+      dec2_step_r  <= dec1_step_r || i_tb.step;
     end
   end
 
@@ -296,7 +302,10 @@ module gfh_ul_capture
 
   // A symbol index that is not ahead of the last one captured on the carrier would land in a
   // buffer half that may still hold packets of that symbol, so it is discarded.
-  assign capture = dec2_ok_r && (!dec2_has_last_r ||
+  // A carrier-symbol whose decision meets a step was mapped with the time before the step, and its
+  // capture start would reach the scheduler after the flush and after the section table has moved
+  // on. It is discarded to keep its sections from being lost uncounted.
+  assign capture = dec2_ok_r && !dec2_step_r && !i_tb.step && (!dec2_has_last_r ||
       (dec2_dist_r != '0 && dec2_dist_r < HALF_PERIOD_SYM));
 
   // CARRIER-SYMBOL CONTEXT
@@ -655,6 +664,12 @@ module gfh_ul_capture
     assert property (@(posedge i_clk) disable iff (!i_rst_n) progress_r[c] <= NPRB_W'(NPRB_MAX))
     else $error("gfh_ul_capture: progress of carrier %0d past the band", c);
   end
+
+  // No capture start follows a step in the three cycles that the decision pipeline spans
+  a_no_start_after_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tb.step |=> !cap_start_r ##1 !cap_start_r ##1 !cap_start_r)
+  else $error("gfh_ul_capture: capture start decided across a time step");
 
   a_lookup_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lk_resp |-> !fetch_active_r)
