@@ -140,7 +140,15 @@ copied, whose remaining sections are counted instead of queued. A descriptor tha
 output in the flush cycle is counted as well, since the queues empty in that cycle. Each queue keeps the number of packets
 it still has to send, so the flush adds exactly the queued packets to ``C_STEP_DISCARD``. A flush can
 discard more than a counter increment carries in one cycle, so the total is paid out at up to 511 per
-cycle. A capture start in the flush cycle itself is kept. A grant already in the grant register stays.
+cycle. Capture sends no start in the flush cycle or the two after it, which ``a_no_start_at_flush``
+checks here. A grant already in the grant register stays.
+
+The marked capture starts are counted from the section lists, so their count is right only while the
+table still holds their slot. From cycle N + 1 on the table answers list reads against the stepped
+consumer slot, and a step that takes the slot out of the table makes the remaining reads return
+empty lists. Sections that the copier had not read by then are lost without a count. This is a known
+issue, and the fix needs the table to keep the buffer under copy readable until the copier has
+finished with it.
 
 .. list-table::
    :header-rows: 1

@@ -248,6 +248,15 @@ at least half its processor time, and the older 2-core runs above already used 1
   last 183 PRBs leave as one frame, while the interface specification makes the packets when the
   capture starts ("Packets"), so they keep the 30-PRB split of the old MTU. That section does not
   name the MTU that a packet takes, so the design or the specification must change.
+- `STEP_DISCARD` misses the packets of UL sections that the transmit scheduler had not yet read from
+  the section table when a time step took their slot out of the table. The interface specification
+  counts every packet of a carrier-symbol captured before the step ("Time steps"). The scheduler
+  reads the lists of each capture start over up to 280 cycles after it, one capture start at a time,
+  and from cycle N + 1 (the second cycle of the stepped time) the table returns empty lists for that
+  slot. For example, a capture start 20 cycles before N with 10 sections on layer 0 counts those 10
+  and loses the sections of layers 1 to 3 uncounted, and a capture start still waiting behind it
+  loses all of its sections. The fix needs the section table to keep the buffer under copy readable
+  until the scheduler has read it, and has not been made.
 - Back-to-back uplink frames of 13 beats (104 bytes) or fewer cannot fill the port when the MAC takes
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
   frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
