@@ -76,6 +76,18 @@ After lock, and after each time step once the symbol in progress has completed, 
 
 A step that arrives during a rebase is handled by a second rebase right after the first.
 
+The rebase starts only once the symbol in progress has been read from the ring, because the head
+registers describe that symbol until then. A symbol whose play-out start passes while the old symbol is
+still being read is therefore passed over in step 2 and counted in step 4, never skipped without a
+count. At most 64 beats of the old symbol are still on their way to the port when the rebase starts,
+by the credit limit below.
+
+From the first air-time cycle to ``o_rebase`` a rebase takes at most 106 cycles: 3 for the air time, 3
+for each compare and 5 for each forward move (at most 7 within the play-out window limit), 1 to clamp,
+up to 57 for the walk over two slots and 7 to drain the counts. ``a_rebase_bound`` checks it. With the
+4-cycle compare lag, the head is chosen at most 40 cycles after the old symbol's last beat leaves the
+port, and a new head whose start has passed starts at most 128 cycles after that beat.
+
 Deadlines
 ~~~~~~~~~
 
@@ -83,8 +95,12 @@ Each started symbol enters a four-entry queue with its deadline, air(m) − 3,07
 packets still open. A packet end (``tlast`` taken by the PHY) closes one packet of the oldest entry.
 When now reaches the deadline of the oldest entry, each packet still open is counted in ``UNDERRUN``
 and ``IRQ_UNDERRUN`` pulses. Later entries are checked when they become the oldest, since their
-deadlines are never earlier. A forward time step can move now past the deadline of the symbol in
-progress, which is then counted.
+deadlines are never earlier. The compare runs two cycles behind now, so in the first two cycles after
+a step it still judges the old time. A forward step past the deadline of the symbol in progress counts
+every packet of it still open, because to the lower PHY that packet is late. We keep this rather than
+exempt old entries, which would need a flag per entry and would hide real lateness at the radio. After
+a backward step an entry that has not been counted waits for its deadline again, and one that has been
+counted is not counted twice.
 
 PRB read-ahead
 --------------

@@ -592,6 +592,28 @@ module gfh_playout_timeline
     else $error("gfh_playout_timeline: layer %0d read more allocated PRBs than the table holds", l);
   end
 
+  // Rebase length, which bounds how late the head is chosen after a step. The play-out window limit
+  // allows at most JB_RING + 1 forward moves, and the walk covers at most two slots.
+  localparam int unsigned REBASE_MAX = 6 + 5 * (JB_RING + 1) + 1 + 2 * NCARRIER * SYM_PER_SLOT + 1 +
+      SECT_LK_LAT + 3;
+  localparam int unsigned REBASE_CNT_W = $clog2(REBASE_MAX + 2);
+  logic rebasing;
+  logic [REBASE_CNT_W-1:0] rebase_cycles_r;
+
+  assign rebasing = (state_r inside {ST_AIR_MUL, ST_AIR_SUM, ST_AIR_ADD, ST_FIND, ST_CLAMP, ST_WALK,
+                                     ST_DRAIN}) ||
+      (finding_r && (state_r inside {ST_ADV_SUM, ST_ADV_WRAP}));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !rebasing) rebase_cycles_r <= '0;
+    else if (rebase_cycles_r != '1) rebase_cycles_r <= rebase_cycles_r + 1'b1;
+  end
+
+  a_rebase_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rebase_cycles_r <= REBASE_CNT_W'(REBASE_MAX))
+  else $error("gfh_playout_timeline: rebase longer than %0d cycles", REBASE_MAX);
+
   a_seen_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sym_go |-> (ls_pipe_seen_r[SECT_LK_LAT-2:0] == '0) && !(ls_req_r && ls_seen_r))
