@@ -816,11 +816,12 @@ Time steps
 
 On a time step every unit finishes the symbol it is playing or capturing.
 
-- Play-out moves its head to the first symbol whose play-out start is still ahead. It never moves back
-  onto one of the last 6 symbols played, so after a small backward step it waits instead of playing a
-  symbol twice. Every symbol passed over counts the PRBs allocated to it as ``MISSING``, per stream,
-  where its slot is still in the section table. Every layer of both carriers counts, whatever the
-  configuration of the slot. Ring slots that no longer map to the new head are emptied.
+- Play-out moves its head to the first symbol whose play-out start is still ahead once the symbol in
+  progress has been read (see "Play-out across a step"). It never moves back onto one of the last 6
+  symbols played, so after a small backward step it waits instead of playing a symbol twice. Every
+  symbol passed over counts the PRBs allocated to it as ``MISSING``, per stream, where its slot is
+  still in the section table. Every layer of both carriers counts, whatever the configuration of the
+  slot. Ring slots that no longer map to the new head are emptied.
 - Section slots whose tags no longer match the consumer's slot or the next read as empty. Such a slot
   stays empty if a later step brings the consumer back to it, and only sections sent again fill it,
   while a slot whose tag still matches after the step keeps its sections, as one of the two does after
@@ -842,6 +843,40 @@ On a time step every unit finishes the symbol it is playing or capturing.
   the section table. Every section of a captured carrier-symbol is therefore sent in full, or counted
   in ``TX_DROP_GRANT`` or ``STEP_DISCARD`` for each packet not sent.
 - A pending beam commit whose target was passed applies at the next boundary with the late flag.
+
+Play-out across a step
+~~~~~~~~~~~~~~~~~~~~~~
+
+With N the first cycle of the stepped time, as above, the old symbols are those that play-out started
+before cycle N. They are the symbol being read then and any whose packets are still on radio TX. A
+symbol is started 4 cycles after "now" reaches its play-out start, or later if it waits for the one
+before it, so a symbol whose start falls in the last 8 cycles before N may or may not be old. E is the
+cycle in which the PHY takes the last ``tlast`` of the old symbols, or N when none of their packets is
+still open in N.
+
+The old symbols play whole at the pace the PHY allows. Their packets keep the deadlines air(m) − 3,072
+of their own symbols, judged in the stepped time from cycle N + 2 on. An old packet whose ``tlast`` is
+taken in cycle N + 2 or later therefore counts in ``UNDERRUN`` if "now" has reached its deadline by
+then, as in normal play-out. After a forward step past the deadline every old packet still open in
+cycle N + 2 counts, and ``IRQ_STATUS.UNDERRUN`` is set. The check runs two cycles behind the time base,
+so a ``tlast`` taken in cycle N or N + 1 is judged in the time before the step. A carrier-symbol counts
+at most once, so one counted before a backward step does not count again.
+
+The new head is chosen in one cycle D, once the old symbols have been read from the ring, as the first
+symbol after them whose play-out start is still ahead in D, subject to the rule of the last 6 symbols.
+D is not before N, not before the first cycle in which at most 64 beats of the old packets remain to be
+taken, and not after E + 40. For a step that comes at least 256 cycles after the previous one:
+
+- A symbol after the old ones whose play-out start is before both lower bounds is passed over.
+- A symbol whose play-out start is after E + 40 is never passed over.
+- A symbol whose play-out start falls between the bounds is either the new head or passed over. The
+  testbench must accept both. In both cases it is played whole or its allocation is counted in
+  ``MISSING``, never both and never neither.
+
+Every symbol from the one after the old ones up to the new head is passed over and counted in
+``MISSING`` as described above. The new head starts at its play-out start, or, when that has passed by
+the time the head is chosen, at most 128 cycles after E. A head that starts late is judged against its
+deadline like any other symbol.
 
 Where requests meet
 -------------------
@@ -897,6 +932,14 @@ Where requests meet
    * - ``CAR_CFG`` write to a carrier whose previous change has not yet taken effect
      - ``PSLVERR`` in the normal wait states, nothing changes but ``STATUS.REASON`` (14) and
        ``IRQ_STATUS.CAR_PENDING``
+   * - Time step while a symbol plays on radio TX
+     - the symbol plays whole, and each of its packets still open in cycle N + 2 counts in
+       ``UNDERRUN`` if the stepped "now" has reached its deadline (see "Play-out across a step")
+   * - Time step shortly before the play-out start of the new head while an old symbol is still on
+       radio TX
+     - the head is chosen once the old symbol has been read, at the latest in cycle E + 40. A
+       symbol whose play-out start passes before then is passed over and counted in ``MISSING``,
+       and the head starts at its play-out start or at most 128 cycles after E
    * - PPS at the frame-ID wrap
      - not a time step
 
