@@ -377,8 +377,10 @@ Results
 Slacks are in picoseconds, setup at WC and hold at BC, after extraction of the routed design with
 propagated clocks. Cells are the standard cells of the final design without fillers, and the area
 and utilization are theirs, macros included. The run time is the sum of the flow steps, on three
-cores of a machine shared with other builds, so it is longer than on an idle machine. The memory is
-the largest peak of any step. Every row was checked by ``syn/pnr_check.tcl`` with the supply check.
+cores of a machine shared with other builds and tests, so it is longer than on an idle machine. The
+memory is the largest peak of any step. Every row has no router violation, no unrouted net, no open
+supply pin, a minimum and a maximum delay on every port and no TNS, except where the verdict says
+otherwise, as ``syn/pnr_check.tcl`` found.
 
 .. list-table::
    :header-rows: 1
@@ -390,90 +392,87 @@ the largest peak of any step. Every row was checked by ``syn/pnr_check.tcl`` wit
      - Utilization
      - WNS WC
      - Worst hold BC
-     - Router violations
-     - Unrouted nets
-     - Open supply pins
      - Run time
      - Peak memory
      - Verdict
+   * - ``gfh_time_base``
+     - 97098bb
+     - 6,562
+     - 806
+     - 39.6 %
+     - 764.9
+     - 31.0
+     - 43 min
+     - 2.8 GB
+     - pass
    * - ``gfh_bfp_decomp``
-     - 55fd50c
-     - 14,273
-     - 1,763
-     - 43.3 %
-     - 441.8
-     - 48.4
-     - 0
-     - 0
-     - 0
-     - 107 min
-     - 4.6 GB
+     - 97098bb
+     - 13,013
+     - 1,671
+     - 41.0 %
+     - 467.6
+     - 37.5
+     - 69 min
+     - 4.9 GB
+     - pass
+   * - ``gfh_cmac`` (part)
+     - 97098bb
+     - 7,195
+     - 956
+     - 41.2 %
+     - 555.7
+     - 26.6
+     - 59 min
+     - 3.3 GB
      - pass
    * - ``gfh_ingress``
-     - 55fd50c
+     - 55fd50c, earlier port delays
      - 30,166
      - 10,078
      - 41.9 %
      - 107.1
      - −1.2 (2 endpoints)
-     - 0
-     - 0
-     - 0
      - 157 min
      - 11.7 GB
-     - fails hold
-   * - ``gfh_cmac`` (part)
-     - 09a71ec
-     - 8,015
-     - 1,016
-     - 43.7 %
-     - 481.5
-     - 33.5
-     - 0
-     - 0
-     - 0
-     - 31 min
-     - 3.0 GB
-     - pass
+     - fails hold and slew
 
-The first two runs were made with ``make pnr`` in a clone of commit 55fd50c, whose only later
-changes to their RTL are the move of the RAM wrappers' shape selection into a package, which leaves
-the synthesized netlists byte for byte the same, so the rows stand for the current RTL. The supply
-check was added to ``syn/pnr_check.tcl`` after those flows had started and was run on their final
-designs. The ``gfh_cmac`` run was made with ``make pnr`` in a clone of commit 09a71ec, with the part
-settings (signals up to M6) and the check of that commit, and its RTL has not changed since. It also
-wrote the abstract views that the glue runs of the beamformer and combiner take. No TNS is given
-because it is 0.0 in every run. Every port has its minimum and maximum delay.
 
-The decompressor's reset port ``i_rst_n`` has 540.0 ps of setup and 57.9 ps of hold slack. The
-ingress's ``i_rst_n`` has 485.6 ps and 116.8 ps, and ``i_mac_rst_n`` 1,318.8 ps and 48.4 ps. Its
-``mac_clk`` paths meet hold with 37.0 ps. The ingress reports 6 max-slew violations, which the check
-does not count.
+The rows of commit 97098bb were made with ``make pnr`` in a clone of that commit, with port delays
+counted from a flop's clock pin, and checked with the ``syn/pnr_check.tcl`` of commit 74d3646, which
+reads such delays and also fails a run on a slew or capacitance violation. Their RTL has not changed
+since. The ``gfh_cmac`` run also wrote the abstract views that the glue runs of the beamformer and
+combiner take. Before the change of the port delays, the earlier runs gave 481.5 ps and 33.5 ps
+(``gfh_cmac``) and 441.8 ps and 48.4 ps (``gfh_bfp_decomp``), and hold repair after clock-tree
+synthesis inserted 860 and 1,260 buffers. It now inserts 38 in the part and none in the decompressor
+or the time base. The reset ports of the time base and the decompressor keep at least 485.8 ps of
+setup and 57.4 ps of hold slack.
 
-The ingress fails hold at the fast corner by 1.2 ps on 2 endpoints, the write enables of one
-register-file macro of its side FIFO. This is its second run, after a first run with a 10 ps hold
-margin failed by 5.6 ps on 8 macro pins. The cause is the same in both. The clock tree reaches the
-macros' clock pins from a buffer near the root over a long net (193 ps of wire delay and 459 ps of
-slew at the pin of the worst path), so the macros clock late, and detailed routing takes back most
-of what hold repair added. The fix belongs in the clock tree of the macros (a buffer placed beside
-them), not in a larger margin. After two attempts the unit is listed with its best figure in the
-known issues.
+The ingress row is from commit 55fd50c, made with port delays counted from the clock port. It fails
+hold at the fast corner by 1.2 ps on 2 endpoints, the write enables of one register-file macro of
+its side FIFO, and it has 6 max-slew violations of up to 13.1 ps. This is its
+second run, after a first run with a 10 ps hold margin failed by 5.6 ps on 8 macro pins. The cause
+is the same in both. The clock tree reaches the macros' clock pins from a buffer near the root over
+a long net (193 ps of wire delay and 459 ps of slew at the pin of the worst path), so the macros
+clock late, and detailed routing takes back most of what hold repair added. The fix belongs in the
+clock tree of the macros (a buffer placed beside them), not in a larger margin. After two attempts
+the unit is listed with its best figure in the known issues, and it has not been laid out with the
+current port delays.
 
-The minimum input delay of 30 ps is counted from the clock port, while the flops see the insertion
-delay of the clock tree. Hold repair after clock-tree synthesis therefore buffers the paths from
-input ports that reach a flop with little logic. We keep the constraint as it is because the driving
-unit sees the same tree delay on its own clock, so these buffers overstate what the linked design
-would need.
+The first glue run of the beamformer stopped in detailed placement, because repair had put one
+buffer of a net to a top-edge pin over a part that abuts the top of the core, more than 25 µm from
+the nearest free row. Glue runs now allow detailed placement twice the default reach (``syn/config.mk``).
 
 What was run
 ------------
 
-- ``make pnr`` on commit 55fd50c for ``gfh_ingress`` and ``gfh_bfp_decomp``, on three cores each.
-- ``make pnr`` on commit 09a71ec, which has the power grid of the parts, for ``gfh_cmac`` (the part
-  of the beamformer and combiner, finished), then ``gfh_time_base``, ``gfh_playout``, the glue runs of the
-  beamformer and combiner, ``gfh_egress`` and ``gfh_tx_sched``, two at a time. The state of these
-  runs is in the known issues of the README.
-- The earlier runs of the time base and the decompressor (commit 7ee049e, both passing) predate the
-  25 ps hold margin and the supply check, so they are not kept as results.
-- No run of the section tables, the UL capture, the CSR, the jitter buffer or the weight stores has
-  been started. The top level is not laid out. Gate-level simulation is not part of ``make pnr``.
+- ``make pnr`` on commit 55fd50c for ``gfh_ingress`` and ``gfh_bfp_decomp``, and on commit 09a71ec
+  for ``gfh_cmac``, with port delays counted from the clock port. Only the ingress row is kept from
+  these runs. The play-out stopped in clock-tree synthesis on commit 09a71ec (see "Settings").
+- ``make pnr`` on commit 97098bb, two runs at a time on three cores each, for the time base, the
+  decompressor, ``gfh_cmac``, ``gfh_bfp_comp``, the glue runs of the beamformer and combiner and the
+  two weight stores at the reduced sizes, with the ``syn/config.mk`` of commit c1cc3a8 for the glue
+  runs. The transmit scheduler was started and stopped, because its RTL was changing. The state of
+  the runs without a row is in the known issues of the README.
+- No run of the section tables, the UL capture glue, the play-out, the egress, the transmit
+  scheduler, the CSR or the jitter buffer has been made on the current RTL. The top level is not
+  laid out. Gate-level simulation is not part of ``make pnr``.
