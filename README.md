@@ -199,11 +199,11 @@ at least half its processor time, and the older 2-core runs above already used 1
   beamformer, combiner, both section tables and the UL capture in parts at full size (each part of
   at most 30,496 cells on its own and the rest of the unit around the parts' abstract views), and
   the other six units whole at full size. Every run is checked for routing, router violations,
-  timing at both corners, port delays and supply connectivity. The decompressor and the
-  multiply-accumulate part of the beamformer and combiner pass every check (setup slack 441.8 ps and
-  481.5 ps at the slow corner, hold slack 48.4 ps and 33.5 ps at the fast corner). The ingress
-  misses hold by 1.2 ps after two runs, and the other runs have not finished or not started (see
-  the known issues and `doc/layout.rst`).
+  timing at both corners, port delays, slew, capacitance and supply connectivity. The time base,
+  the decompressor and the multiply-accumulate part of the beamformer and combiner pass every check
+  (setup slack 764.9, 467.6 and 555.7 ps at the slow corner, hold slack 31.0, 37.5 and 26.6 ps at
+  the fast corner, commit 97098bb). The ingress misses hold by 1.2 ps after two runs, and the other
+  runs have not finished or not started (see the known issues and `doc/layout.rst`).
 - `make gate` runs `dl_basic` and `ul_basic` in Verilator with nine units as netlists (time base,
   CSR, ingress, decompressor, beamformer, combiner, play-out, transmit scheduler, egress), each
   verilated on its own as a hierarchical block, and both pass on the RTL of commit ef64cf3. The X
@@ -220,17 +220,19 @@ at least half its processor time, and the older 2-core runs above already used 1
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
   The profile in "CI time" finds the time in the design and its assertions, not in the testbench.
-- Layout is not complete, so release 1.0 is not declared. `gfh_bfp_decomp` passes on commit 55fd50c
-  and the part `gfh_cmac` on commit 09a71ec, whose RTL is unchanged since. The layouts of the time
-  base and the play-out had not ended when this was written, and the glue runs of the
-  beamformer and combiner, the egress and the transmit scheduler wait behind them in `make pnr`.
-  The section tables, UL capture, CSR, jitter buffer and weight stores have not been started, and
-  the top level is not laid out.
+- Layout is not complete, so release 1.0 is not declared. With port delays counted from a flop's
+  clock pin (commit 97098bb), the time base, the decompressor and the part `gfh_cmac` pass. The
+  glue runs of the beamformer and combiner, `gfh_bfp_comp` and the two weight stores were running
+  or waiting when this was written. The play-out, egress, transmit scheduler, section tables, UL
+  capture, CSR and jitter buffer have not been laid out on their current RTL, and the top level is
+  not laid out.
 - `gfh_ingress` misses hold at the fast corner after two layout runs: by 5.6 ps on 8 RAM-macro pins
   with a 10 ps hold margin, and by 1.2 ps on 2 write-enable pins of one register-file macro with
   25 ps (the best figure, commit 55fd50c). Every other check passes (setup 107.1 ps). The clock tree
   reaches the macros' clock pins over a long net (193 ps of wire delay), and detailed routing takes
-  back the hold repair. The fix belongs in the clock tree of the macros and has not been made.
+  back the hold repair. It also has 6 max-slew violations, which the layout check now fails. The fix
+  belongs in the clock tree of the macros and has not been made. Its runs predate the present port
+  delays.
 - Parts route their signals on M2 to M6 only, so that the glue run can reach their M6 supply pins
   from M7. This was shown on a small trial design, and no part of the block has yet been placed in
   a glue run.
