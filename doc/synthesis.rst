@@ -131,6 +131,10 @@ clock gets only the core clock.
    * - port clock
      - ``i_mac_*`` and ``o_mac_*`` on the MAC clock, every other port on the core clock
      - port table of the specification
+   * - port delay reference
+     - clock pin of one flop of the unit in that clock domain (``-reference_pin``)
+     - the flops beyond a unit's ports take the clock through the same balanced tree, so a delay
+       counted from the tree's end is that of the flop that drives or takes the port
    * - input drive and output load
      - ``BUFx2`` driver on data inputs, 2 fF on outputs
      - resets keep an ideal driver until the layout builds their trees
@@ -144,20 +148,35 @@ clock gets only the core clock.
 No other exception is set, and the clocks are those of the specification. A failing path is fixed in
 the RTL.
 
+The reference pin adds the insertion delay of the clock tree once the layout has built it. With the
+ideal clocks of ``make synth`` and ``make sta-top`` its clock arrives at 0 ps, so the port delays are
+the same as when they were counted from the clock edge. The nine unit runs made on commit 97098bb,
+the first with the reference pin, confirm this (next section).
+
 Results
 -------
 
-The figures below are from ``make synth`` on the RTL of commit ef64cf3. Every unit except the two
-section tables was synthesized on commit 55fd50c, whose RTL of these units differs from that of
-commit ef64cf3 only in the RAM wrappers, where the macro-shape function moved into ``gfh_ram_pkg``.
-The ingress netlist, synthesized again on commit ef64cf3, is the same as that of commit 55fd50c apart
-from the source-line attributes. The run of all 15 units on commit 55fd50c took 1 h 53 min on two
-jobs beside two layout runs, with at most 2.2 GB in one process, and gave every figure of the earlier
-runs again. The two section tables are from commit ee7bd66, after the layer test and the hold of the
-queue pops at a carrier change, and the worst path of both runs from ``i_cons_slot`` through
-``car_cfg_for_slot`` into the stream size registers, not through a pop decision. A second run of
-both tables on commit ef64cf3 took 17 min 31 s and gave the same figures. Setup is at WC and hold at
-BC. A slack is the worst over the unit in picoseconds, and the hold column gives the MAC clock in
+The figures below are from ``make synth`` on the RTL of commit 97098bb, which is that of commit
+ef64cf3. Each run was made on the commit given here, and the files of its unit have not changed since.
+
+- Nine runs are from commit 97098bb: ``gfh_time_base``, ``gfh_ingress``, ``gfh_dl_jb``, both weight
+  stores, ``gfh_playout``, ``gfh_ul_capture``, ``gfh_tx_sched`` and ``gfh_egress``. Eight of them
+  contain a RAM wrapper, whose macro-shape function moved into ``gfh_ram_pkg`` after commit 55fd50c.
+  They took 48 min 47 s one after another on one job beside two layout runs, with at most 1.1 GB in
+  one process.
+- ``gfh_csr``, ``gfh_bfp_decomp``, ``gfh_dl_beamformer`` and ``gfh_ul_combiner`` are from commit
+  55fd50c. The run of all 15 units on that commit took 1 h 53 min on two jobs beside two layout runs,
+  with at most 2.2 GB in one process.
+- The two section tables are from commit ef64cf3. That run took 17 min 31 s on two jobs and gave the
+  figures of commit ee7bd66, after the layer test and the hold of the queue pops at a carrier change.
+  The worst path of both runs goes from ``i_cons_slot`` through ``car_cfg_for_slot`` into the stream
+  size registers, not through a pop decision.
+
+Every one of the nine runs on commit 97098bb gave the summary and the three worst setup and hold
+paths of its earlier run again, digit for digit. Its netlist is the same as the earlier one once the
+source-line attributes are removed, so neither the moved shape function nor the reference pin of the
+port delays changes a cell or a slack. The earlier runs are those of commit 55fd50c, which used the
+SDC before the reference pin. Setup is at WC and hold at BC. A slack is the worst over the unit in picoseconds, and the hold column gives the MAC clock in
 parentheses where a unit has one. Cells are the mapped Yosys count, macros included, before the
 fan-out buffers.
 
@@ -341,16 +360,16 @@ drives the port. ``make sta-top`` times the paths between units once at full siz
 netlists of ``make synth``, and runs outside CI.
 
 - The flow synthesizes ``gfh_top`` with every unit as a black box (``SYNTH_BLACKBOXES``). What is left
-  is the glue of the top level, 3,482 cells: the OR trees that merge the counter and interrupt events,
+  is the glue of the top level, 3,497 cells: the OR trees that merge the counter and interrupt events,
   and the split of the C-plane record valid by direction.
 - ``syn/sta_top.tcl`` links the glue and the 15 unit netlists (``1_2_yosys.v`` of each run) under
-  ``gfh_top`` in OpenROAD, flat, 1,041,366 cells in all. Every instance takes the run with its own
+  ``gfh_top`` in OpenROAD, flat, 1,011,974 cells in all. Every instance takes the run with its own
   parameters, so ``u_dl_sect_table`` and ``u_ul_weights`` take the ``gfh_sect_table_dl`` and
   ``gfh_weight_store_ul`` netlists, renamed. The Verilog reader takes no parameter lists, so
   ``syn/synth.mk`` strips them from the glue netlist.
 - ``syn/constraint.sdc`` is read at the top ports, so both clocks and all port delays are those of the
   block. ``repair_design -pre_placement`` then buffers the whole design as in the unit runs, which adds
-  158,095 buffers.
+  170,992 buffers.
 - Every top-level net is traced from the unit pins that it reaches, back through the glue cells, to
   the unit pins or input ports that drive it. For every pair of driving and receiving unit, OpenSTA
   reports the paths through the driving pins and then the receiving pins, setup at WC and hold at BC.
@@ -358,10 +377,12 @@ netlists of ``make synth``, and runs outside CI.
 
 The figures of every pair go to ``top_timing.txt`` and the worst setup and hold path of every pair to
 ``top_paths.txt``, in ``build/synth/gfh_top_glue/reports/asap7/gfh_top_glue/base/``. The run below is
-on the unit netlists of commit ab65dc8, before the fixes of the ingress, decompressor, egress and
-jitter buffer and the new multiplier of the beamformer and combiner, and it was not repeated on the
-netlists of the table above. It took 27 minutes on one core. Its
-memory peak was not recorded, and a run of the same script on an earlier commit peaked at 6.6 GB.
+on commit 97098bb, with the glue synthesized again on that commit and the unit netlists of the table
+above. It took 36 min 18 s on one job beside two layout runs, with at most 6.5 GB. The glue netlist
+is the same as that of commit ef64cf3 apart from the source-line attributes. The previous run, on
+the unit netlists of commit ab65dc8, also met every crossing. It came before the fixes of the
+ingress, decompressor, egress and jitter buffer and before the new multiplier of the beamformer and
+combiner.
 
 Every crossing meets setup at WC and hold at BC, and no endpoint fails. Slacks are in picoseconds, and
 the last two rows take the ports of the top level together.
@@ -369,88 +390,91 @@ the last two rows take the ports of the top level together.
 ===================  ===================  =============  ============  =======================
 Driving unit         Receiving unit       Setup WC (ps)  Hold BC (ps)  Failing (setup, hold)
 ===================  ===================  =============  ============  =======================
-``u_bfp_decomp``     ``u_dl_jb``          1,257.7        62.5          0, 0
-``u_bfp_decomp``     ``u_ingress``        792.1          73.5          0, 0
-``u_csr``            ``u_dl_jb``          874.6          93.9          0, 0
-``u_csr``            ``u_dl_sect_table``  538.4          100.9         0, 0
+``u_bfp_decomp``     ``u_dl_jb``          1,259.0        62.5          0, 0
+``u_bfp_decomp``     ``u_ingress``        768.6          73.5          0, 0
+``u_csr``            ``u_dl_jb``          879.6          87.8          0, 0
+``u_csr``            ``u_dl_sect_table``  557.5          63.7          0, 0
 ``u_csr``            ``u_dl_weights``     1,076.2        63.0          0, 0
-``u_csr``            ``u_egress``         967.8          51.4          0, 0
-``u_csr``            ``u_ingress``        725.0          83.9          0, 0
-``u_csr``            ``u_playout``        663.4          67.0          0, 0
+``u_csr``            ``u_egress``         781.3          54.4          0, 0
+``u_csr``            ``u_ingress``        813.0          80.6          0, 0
+``u_csr``            ``u_playout``        655.7          66.9          0, 0
 ``u_csr``            ``u_tx_sched``       500.0          37.8          0, 0
-``u_csr``            ``u_ul_capture``     666.2          83.0          0, 0
-``u_csr``            ``u_ul_sect_table``  691.7          99.2          0, 0
+``u_csr``            ``u_ul_capture``     660.6          80.6          0, 0
+``u_csr``            ``u_ul_sect_table``  620.6          64.6          0, 0
 ``u_csr``            ``u_ul_weights``     1,005.8        63.0          0, 0
 ``u_dl_beamformer``  ``u_playout``        1,210.9        9.8           0, 0
-``u_dl_jb``          ``u_bfp_decomp``     572.6          117.6         0, 0
+``u_dl_jb``          ``u_bfp_decomp``     616.1          128.1         0, 0
 ``u_dl_jb``          ``u_csr``            1,391.0        79.3          0, 0
-``u_dl_jb``          ``u_playout``        990.9          60.2          0, 0
+``u_dl_jb``          ``u_playout``        994.5          60.2          0, 0
 ``u_dl_sect_table``  ``u_csr``            1,387.6        71.2          0, 0
 ``u_dl_sect_table``  ``u_playout``        1,433.9        47.6          0, 0
 ``u_dl_weights``     ``u_csr``            1,129.1        72.3          0, 0
 ``u_dl_weights``     ``u_playout``        1,425.6        75.9          0, 0
-``u_egress``         ``u_csr``            1,207.7        78.9          0, 0
-``u_egress``         ``u_tx_sched``       701.1          48.9          0, 0
-``u_egress``         ``u_ul_capture``     613.9          42.2          0, 0
-``u_ingress``        ``u_bfp_decomp``     971.9          66.3          0, 0
+``u_egress``         ``u_csr``            1,208.0        78.9          0, 0
+``u_egress``         ``u_tx_sched``       780.5          48.9          0, 0
+``u_egress``         ``u_ul_capture``     576.5          39.2          0, 0
+``u_ingress``        ``u_bfp_decomp``     1,011.0        66.3          0, 0
 ``u_ingress``        ``u_csr``            1,383.3        69.0          0, 0
-``u_ingress``        ``u_dl_sect_table``  1,290.0        62.0          0, 0
-``u_ingress``        ``u_ul_sect_table``  1,307.6        62.0          0, 0
+``u_ingress``        ``u_dl_sect_table``  1,289.9        62.0          0, 0
+``u_ingress``        ``u_ul_sect_table``  1,307.8        62.0          0, 0
 ``u_playout``        ``u_csr``            1,119.0        78.8          0, 0
-``u_playout``        ``u_dl_beamformer``  1,473.4        36.7          0, 0
-``u_playout``        ``u_dl_jb``          643.7          51.7          0, 0
-``u_playout``        ``u_dl_sect_table``  772.8          37.2          0, 0
+``u_playout``        ``u_dl_beamformer``  1,482.3        36.7          0, 0
+``u_playout``        ``u_dl_jb``          690.4          51.7          0, 0
+``u_playout``        ``u_dl_sect_table``  498.9          37.2          0, 0
 ``u_playout``        ``u_dl_weights``     636.2          52.6          0, 0
-``u_time_base``      ``u_csr``            797.8          80.8          0, 0
-``u_time_base``      ``u_dl_jb``          1,361.0        93.4          0, 0
-``u_time_base``      ``u_dl_sect_table``  1,416.5        80.5          0, 0
-``u_time_base``      ``u_egress``         623.5          69.1          0, 0
-``u_time_base``      ``u_ingress``        1,363.7        24.5          0, 0
-``u_time_base``      ``u_playout``        789.5          69.1          0, 0
-``u_time_base``      ``u_tx_sched``       1,063.2        64.6          0, 0
+``u_time_base``      ``u_csr``            797.7          80.8          0, 0
+``u_time_base``      ``u_dl_jb``          1,332.2        103.0         0, 0
+``u_time_base``      ``u_dl_sect_table``  1,422.5        76.7          0, 0
+``u_time_base``      ``u_egress``         676.3          69.3          0, 0
+``u_time_base``      ``u_ingress``        1,339.0        23.3          0, 0
+``u_time_base``      ``u_playout``        788.8          69.6          0, 0
+``u_time_base``      ``u_tx_sched``       1,027.6        63.4          0, 0
 ``u_time_base``      ``u_ul_capture``     752.6          62.9          0, 0
-``u_time_base``      ``u_ul_sect_table``  1,416.5        80.5          0, 0
+``u_time_base``      ``u_ul_sect_table``  1,422.5        76.7          0, 0
 ``u_tx_sched``       ``u_csr``            1,090.3        93.1          0, 0
-``u_tx_sched``       ``u_egress``         471.0          62.5          0, 0
-``u_tx_sched``       ``u_ul_sect_table``  1,190.5        37.2          0, 0
+``u_tx_sched``       ``u_egress``         417.9          62.5          0, 0
+``u_tx_sched``       ``u_ul_sect_table``  1,205.7        37.2          0, 0
 ``u_ul_capture``     ``u_csr``            1,373.7        91.3          0, 0
-``u_ul_capture``     ``u_egress``         613.9          97.7          0, 0
+``u_ul_capture``     ``u_egress``         576.5          97.7          0, 0
 ``u_ul_capture``     ``u_tx_sched``       835.8          65.0          0, 0
 ``u_ul_capture``     ``u_ul_combiner``    1,264.6        36.7          0, 0
-``u_ul_capture``     ``u_ul_sect_table``  816.5          37.2          0, 0
+``u_ul_capture``     ``u_ul_sect_table``  563.5          37.2          0, 0
 ``u_ul_capture``     ``u_ul_weights``     700.7          37.6          0, 0
 ``u_ul_combiner``    ``u_ul_capture``     1,279.4        36.7          0, 0
 ``u_ul_sect_table``  ``u_csr``            1,388.7        70.7          0, 0
-``u_ul_sect_table``  ``u_tx_sched``       133.9          81.7          0, 0
+``u_ul_sect_table``  ``u_tx_sched``       77.3           81.0          0, 0
 ``u_ul_sect_table``  ``u_ul_capture``     1,450.0        60.9          0, 0
 ``u_ul_weights``     ``u_csr``            1,101.5        84.2          0, 0
 ``u_ul_weights``     ``u_ul_capture``     1,427.4        77.8          0, 0
-input ports          every unit           375.7          22.1          0, 0
+input ports          every unit           539.4          22.1          0, 0
 every unit           output ports         947.5          42.2          0, 0
 ===================  ===================  =============  ============  =======================
 
-Setup is tightest from the uplink section table into the transmit scheduler, at 133.9 ps. The path
+Setup is tightest from the uplink section table into the transmit scheduler, at 77.3 ps. The path
 starts at the row-select register of the section-list RAM wrapper and runs through its buffer tree
-and the macro read multiplexer to ``o_list_sect``, 674 ps. In ``gfh_tx_copy`` the PRB count of the
-section is then compared with nine multiples of the PRBs per packet and the results are summed into
-the packet count, 811 ps. The next closest crossings are the grant of the transmit scheduler into
-egress (471.0 ps) and the shaper settings of the CSR block into the transmit scheduler (500.0 ps).
+and the macro read multiplexer to ``o_list_sect``, 724 ps (674 ps on commit ab65dc8). In
+``gfh_tx_copy`` the PRB count of the section is then compared with nine multiples of the PRBs per
+packet and the results are summed into the packet count, 818 ps. The next closest crossings are the
+grant of the transmit scheduler into egress (417.9 ps), the consumer slot of the play-out into the
+downlink section table (498.9 ps), which ends in the stream size registers as the worst path of the
+table's own run does, and the shaper settings of the CSR block into the transmit scheduler
+(500.0 ps).
 
 Four crossings have a combinational path through a unit:
 
 - the buffer request of egress through the bank-conflict check of the uplink capture buffer to its
-  grant and back into egress (613.9 ps, listed for both directions)
-- the core reset through ``o_ready`` of the decompressor into ingress (792.1 ps)
-- the core reset through egress into the shaper of the transmit scheduler (701.1 ps)
+  grant and back into egress (576.5 ps, listed for both directions)
+- the core reset through ``o_ready`` of the decompressor into ingress (768.6 ps)
+- the core reset through egress into the shaper of the transmit scheduler (780.5 ps)
 - the core reset through the uplink capture to ``o_rrx_tready`` (948.9 ps)
 
 Hold is tightest where a flop of one unit writes a register file of another. The beamformer output
 register reaches the play-out FIFO with 9.8 ps to spare over the macro's 50 ps hold time, and the time
-base reaches the ingress side FIFO with 24.5 ps. These are the two hold failures of the unit runs,
+base reaches the ingress side FIFO with 23.3 ps. These are the two hold failures of the unit runs,
 which go away with their real drivers. No input port of the top level misses hold in this run, the
-closest being ``i_rst_n`` at 22.1 ps. Over the whole linked design the worst setup slack is −49.3 ps,
-inside the beamformer as in its unit run on that commit, and the worst hold slack is 9.4 ps, the
-figure of the transmit scheduler's own run.
+closest being ``i_rst_n`` at 22.1 ps. Over the whole linked design the worst setup slack is 77.3 ps,
+the crossing above, and the worst hold slack is 9.4 ps, the figure of the transmit scheduler's own
+run. On the netlists of commit ab65dc8 the worst setup slack was −49.3 ps, inside the beamformer.
 
 Hold is checked with ideal clocks and no clock uncertainty, before clock-tree synthesis and hold
 repair. Margins of 10 to 25 ps can be smaller than the clock skew of the placed design, so the

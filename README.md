@@ -191,9 +191,12 @@ at least half its processor time, and the older 2-core runs above already used 1
 
 - `make synth` maps all 15 unit instances (1,008,492 cells) and times them before placement. Every
   unit meets setup at the slow corner, the beamformer and combiner with 510.0 ps and 552.0 ps to
-  spare since their multiplies use Booth partial products and a carry-save tree. Every unit meets
-  hold at the fast corner once the units are linked (`make sta-top`, run on older netlists). The
-  commit of each figure is in `doc/synthesis.rst`.
+  spare since their multiplies use Booth partial products and a carry-save tree. The commit of each
+  figure is in `doc/synthesis.rst`.
+- `make sta-top` links the 15 unit netlists under the top level and times the paths between units.
+  On commit 97098bb every crossing meets setup at the slow corner and hold at the fast corner,
+  the closest by 77.3 ps (uplink section table into the transmit scheduler) and 9.8 ps (beamformer
+  into the play-out FIFO), so every unit also meets hold once it is linked.
 - `make pnr` lays out each unit on its own: the CSR, jitter buffer and both weight stores at the
   reduced sizes of `GFH_LAYOUT_REDUCED` (2 layers, 24 PRBs, 512 beams, 12-bit counters), the
   beamformer, combiner, both section tables and the UL capture in parts at full size (each part of
@@ -240,7 +243,6 @@ at least half its processor time, and the older 2-core runs above already used 1
   inputs, on nets that fan out unbuffered to the eight lanes. Placement buffers such nets, but no
   layout has shown it yet.
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
-- `make sta-top` was last run on netlists of commit ab65dc8.
 - The gate-level top-level tests run 9 of the 15 units as netlists. The whole netlist under the
   testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
   cells in every block run, and its first step alone passed 8.7 GB beside the layout runs, while a
