@@ -425,6 +425,36 @@ otherwise, as ``syn/pnr_check.tcl`` found.
      - 59 min
      - 3.3 GB
      - pass
+   * - ``gfh_bfp_comp`` (part)
+     - 97098bb
+     - 19,050
+     - 2,521
+     - 39.9 %
+     - 308.0
+     - 46.1
+     - 93 min
+     - 7.3 GB
+     - pass
+   * - ``gfh_dl_beamformer_glue``
+     - 97098bb, config c1cc3a8
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - stopped in clock-tree synthesis
+   * - ``gfh_ul_combiner_glue``
+     - 97098bb
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - stopped in clock-tree synthesis
    * - ``gfh_ingress``
      - 55fd50c, earlier port delays
      - 30,166
@@ -461,6 +491,15 @@ current port delays.
 The first glue run of the beamformer stopped in detailed placement, because repair had put one
 buffer of a net to a top-edge pin over a part that abuts the top of the core, more than 25 µm from
 the nearest free row. Glue runs now allow detailed placement twice the default reach (``syn/config.mk``).
+Both glue runs then stopped in clock-tree synthesis, where hold repair reached its buffer limit. The
+failing endpoints are the flops of the weight delay lines (``g_skew[*].g_delay.w_line_r``), which
+take the weight ports through one buffer. The combiner had
+433 such endpoints, worst −190.8 ps before repair and −12.3 ps when repair stopped after 2,360
+buffers, and the beamformer 529, worst −296.9 ps and −157.8 ps after 1,805 buffers. These flops take
+the clock far later than the reference flop of the port delays, because the tree of a glue run
+spreads its few flops over a core that is mostly parts, and a leaf net reaching them between the
+parts is long (seen by running the flow's clock-tree step again on the placed combiner glue). The
+fix belongs in the clock tree or the placement of the glue flops and has not been made. This was the first attempt of each glue run with the parts placed.
 
 What was run
 ------------
@@ -470,9 +509,10 @@ What was run
   these runs. The play-out stopped in clock-tree synthesis on commit 09a71ec (see "Settings").
 - ``make pnr`` on commit 97098bb, two runs at a time on three cores each, for the time base, the
   decompressor, ``gfh_cmac``, ``gfh_bfp_comp``, the glue runs of the beamformer and combiner and the
-  two weight stores at the reduced sizes, with the ``syn/config.mk`` of commit c1cc3a8 for the glue
-  runs. The transmit scheduler was started and stopped, because its RTL was changing. The state of
-  the runs without a row is in the known issues of the README.
+  two weight stores at the reduced sizes, with the ``syn/config.mk`` of commit c1cc3a8 for the
+  second beamformer glue run. The transmit scheduler and the first weight store were started and
+  stopped, the first because its RTL was changing and the second to free a slot for the glue run,
+  and the second weight store had not started when these results were written.
 - No run of the section tables, the UL capture glue, the play-out, the egress, the transmit
   scheduler, the CSR or the jitter buffer has been made on the current RTL. The top level is not
   laid out. Gate-level simulation is not part of ``make pnr``.
