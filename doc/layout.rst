@@ -493,13 +493,14 @@ buffer of a net to a top-edge pin over a part that abuts the top of the core, mo
 the nearest free row. Glue runs now allow detailed placement twice the default reach (``syn/config.mk``).
 Both glue runs then stopped in clock-tree synthesis, where hold repair reached its buffer limit. The
 failing endpoints are the flops of the weight delay lines (``g_skew[*].g_delay.w_line_r``), which
-take the weight ports through one buffer. The combiner had
-433 such endpoints, worst −190.8 ps before repair and −12.3 ps when repair stopped after 2,360
-buffers, and the beamformer 529, worst −296.9 ps and −157.8 ps after 1,805 buffers. These flops take
-the clock far later than the reference flop of the port delays, because the tree of a glue run
-spreads its few flops over a core that is mostly parts, and a leaf net reaching them between the
-parts is long (seen by running the flow's clock-tree step again on the placed combiner glue). The
-fix belongs in the clock tree or the placement of the glue flops and has not been made. This was the first attempt of each glue run with the parts placed.
+take the weight ports through one buffer. The combiner had 433 such endpoints, worst −190.8 ps
+before repair and −12.3 ps when repair stopped after 2,360 buffers, and the beamformer 529, worst
+−296.9 ps and −157.8 ps after 1,805 buffers. These flops take the clock far later than the reference
+flop of the port delays, because the tree of a glue run spreads its few flops over a core that is
+mostly parts, and a leaf net reaching them between the parts is long (seen by running the flow's
+clock-tree step again on the placed combiner glue). The fix belongs in the clock tree or the
+placement of the glue flops and has not been made. This was the first attempt of each glue run with
+the parts placed.
 
 What was run
 ------------
