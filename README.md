@@ -114,7 +114,7 @@ port, as the shaper does.
 | Shaper bound, rate and bucket fixed | proved by k-induction (k = 8) | `make formal` |
 | Shaper grant rule with the bucket and rate written at run time | proved by k-induction (k = 8) | `make formal` |
 | Egress sequence IDs through cuts and resets | proved by k-induction (k = 12) | `make formal` |
-| Line and branch coverage over `rtl/` | 99.8% of lines (3,534 of 3,541) and 99.6% of branches (1,365 of 1,371) after 33 listed exclusions, 160 of 161 cover points hit and 1 excluded with its reason | `make coverage` |
+| Line and branch coverage over `rtl/` | 99.8% of lines (3,582 of 3,589) and 99.5% of branches (1,384 of 1,391) after 33 listed exclusions, every cover point hit but 1 excluded with its reason | `make coverage` |
 | Mutants | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
 
 Per-unit coverage, the cover points and every mutant row's outcome are in `doc/test_plan.rst`.
@@ -123,16 +123,18 @@ Per-unit coverage, the cover points and every mutant row's outcome are in `doc/t
 
 | Run | Cores | Wall time | CPU time |
 |---|---|---|---|
+| `.ci/run` (`make ci`) on a clean clone of commit 0685de5, empty `HOME`, 102 passing runs in `make test` and 1 listed known issue | 4 (`JOBS=4`), beside two layout runs (6 cores), synthesis and other tests, load 11 to 20 on 8 cores | 58.0 min | 176.4 min |
 | `.ci/run` (`make ci`) on a clean clone of commit 2393c0b, empty `HOME`, 87 top-level tests | 8 (`JOBS=8`), layout runs stopped throughout, gate-level runs of 2 cores beside it for about 12 of its minutes | 30.5 min | 175.5 min |
 | `.ci/run` on a clean clone of commit 83f0586, targets one after another | 6 of 8 (`JOBS=6`), load 7 to 15 | 53.7 min | 116.1 min |
 | lint, elab, test and coverage, commit 66e1d53, pinned to 2 cores | 2 (`JOBS=2`) | 48.3 min | 90.0 min |
 | formal and mutants, commit 1bdf9a8, pinned to 2 cores | 2 (`JOBS=2`) | 19.7 min | 37.2 min |
 
-The first run is the latest of the whole command. Its six targets all passed, and its CPU time is
-that of `.ci/run` and everything it started. The command has changed since (see below) and has not
-been timed whole again, on 8 cores or on 2.
+The first run is the latest of the whole command, and all six targets passed. It ran on a busy
+machine, so its wall time says little about an idle one. The second is the latest run of 8 idle
+cores, before the changes below. The CPU times are those of `.ci/run` and everything it started.
+The command has not been timed on 2 cores.
 
-Nearly all of that run's processor time went to simulation and to C++ compiles:
+Nearly all of the 2393c0b run's processor time went to simulation and to C++ compiles:
 
 | Part of the 2393c0b run | CPU time | Make target |
 |---|---|---|
@@ -217,18 +219,20 @@ at least half its processor time, and the older 2-core runs above already used 1
 
 - The 30-minute aim for CI on 8 cores is missed by half a minute: `.ci/run` took 30.5 minutes on
   8 cores with the layout runs stopped, while gate-level runs used 2 cores for about 12 of those
-  minutes (see "CI time"). The command has been changed since to save time and has not been timed
-  whole again. On 2 cores it needs well over an hour, because it takes at least half of its
-  processor time.
+  minutes (see "CI time"). The command has changed since and was timed whole only on a busy
+  machine (58.0 minutes at `JOBS=4` beside two layout runs), not on idle cores. On 2 cores it needs
+  well over an hour, because it takes at least half of its processor time.
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
   The profile in "CI time" finds the time in the design and its assertions, not in the testbench.
 - Layout is not complete, so release 1.0 is not declared. With port delays counted from a flop's
-  clock pin (commit 97098bb), the time base, the decompressor and the part `gfh_cmac` pass. The
-  glue runs of the beamformer and combiner, `gfh_bfp_comp` and the two weight stores were running
-  or waiting when this was written. The play-out, egress, transmit scheduler, section tables, UL
-  capture, CSR and jitter buffer have not been laid out on their current RTL, and the top level is
-  not laid out.
+  clock pin (commit 97098bb), the time base, the decompressor and the parts `gfh_cmac` and
+  `gfh_bfp_comp` pass. The glue runs of the beamformer and combiner stopped in clock-tree synthesis
+  on their first attempt with the parts placed, because hold repair reached its buffer limit at the
+  weight delay-line flops (worst −296.9 ps and −190.8 ps before repair), which a long leaf net of
+  the glue's clock tree clocks late. The play-out, egress, transmit scheduler, section tables, UL
+  capture glue, CSR, jitter buffer and weight stores have not been laid out on their current RTL,
+  and the top level is not laid out.
 - `gfh_ingress` misses hold at the fast corner after two layout runs: by 5.6 ps on 8 RAM-macro pins
   with a 10 ps hold margin, and by 1.2 ps on 2 write-enable pins of one register-file macro with
   25 ps (the best figure, commit 55fd50c). Every other check passes (setup 107.1 ps). The clock tree
@@ -237,12 +241,16 @@ at least half its processor time, and the older 2-core runs above already used 1
   belongs in the clock tree of the macros and has not been made. Its runs predate the present port
   delays.
 - Parts route their signals on M2 to M6 only, so that the glue run can reach their M6 supply pins
-  from M7. This was shown on a small trial design, and no part of the block has yet been placed in
-  a glue run.
+  from M7. This was shown on a small trial design. The glue runs of the block passed the power grid
+  step with their parts placed but stopped before routing, so the supply check has not yet run on
+  one.
 - Before placement the glue run of the UL section table misses setup by 187 ps at the lanes' list
   inputs, on nets that fan out unbuffered to the eight lanes. Placement buffers such nets, but no
   layout has shown it yet.
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
+- `make gate` was last run on the RTL of commit ef64cf3 and `make sta-top` on the netlists of commit
+  97098bb. The RTL of the play-out, egress, section tables, transmit scheduler and UL capture has
+  changed since, so neither check covers those changes yet.
 - The gate-level top-level tests run 9 of the 15 units as netlists. The whole netlist under the
   testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
   cells in every block run, and its first step alone passed 8.7 GB beside the layout runs, while a
