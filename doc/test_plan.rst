@@ -751,9 +751,10 @@ These tests were added for points that the other tests did not reach.
        buffer holds the decompressor back, then the symbol after comes as 273 single-PRB frames
        padded to 60 bytes. All three symbols are exact and nothing is dropped or missing.
 
-The figures below come from ``make coverage`` in the test command on a clean clone of commit aa53b6e,
-over 88 runs (the 83 tests of ``tests.list`` and the 5 unit testbenches). The ``?:`` arms are not held
-to the target.
+The figures below come from ``make coverage`` in the run of ``.ci/run`` on a clean clone of commit
+0685de5, over 98 runs (the tests of ``tests.list`` that are not listed as known issues, and the 5
+unit testbenches). The ``?:`` arms are not held to the target. One branch of the play-out, added with
+the counting of PRBs that a carrier change cut, is not reached by any test.
 
 .. list-table::
    :header-rows: 1
@@ -776,9 +777,9 @@ to the target.
      - 222 of 222, 100%
      - 43 of 44
    * - ``egress``
-     - 455 of 455, 100%
-     - 187 of 187, 100%
-     - 25 of 26
+     - 476 of 476, 100%
+     - 202 of 202, 100%
+     - 23 of 24
    * - ``ingress``
      - 548 of 551, 99.5%
      - 212 of 215, 98.6%
@@ -788,13 +789,13 @@ to the target.
      - 128 of 131, 97.7%
      - 10 of 10
    * - ``playout``
-     - 356 of 356, 100%
-     - 157 of 157, 100%
-     - 36 of 38
+     - 377 of 377, 100%
+     - 165 of 166, 99.4%
+     - 38 of 40
    * - ``sect``
-     - 356 of 356, 100%
-     - 117 of 117, 100%
-     - 34 of 34
+     - 354 of 354, 100%
+     - 113 of 113, 100%
+     - 32 of 32
    * - ``time``
      - 79 of 79, 100%
      - 22 of 22, 100%
@@ -804,17 +805,17 @@ to the target.
      - none
      - none
    * - ``txsched``
-     - 365 of 365, 100%
+     - 367 of 367, 100%
      - 109 of 109, 100%
      - 16 of 16
    * - ``ulcap``
-     - 300 of 300, 100%
+     - 306 of 306, 100%
      - 111 of 111, 100%
      - 14 of 14
    * - total
-     - 3,534 of 3,541, 99.8%
-     - 1,365 of 1,371, 99.6%
-     - 252 of 258, 97.7%
+     - 3,582 of 3,589, 99.8%
+     - 1,384 of 1,391, 99.5%
+     - 250 of 256, 97.7%
 
 The 33 exclusions remove 36 points, each with its reason in ``dv/coverage_waivers.txt``:
 
@@ -837,9 +838,9 @@ frames spaced as on a 25GbE line, so ``c_dl_cplane_queue_full``, ``c_ul_cplane_q
 ``c_count_cplane_drop`` and ``c_count_ul_cplane_drop`` were not hit. That test now sends its frames
 back to back and fails when no section is dropped.
 
-The table is from ``make coverage`` in the run of ``.ci/run`` on a clean clone of commit 2393c0b,
-with 92 runs: 99.8% of lines (3,534 of 3,541) and 99.6% of branches (1,365 of 1,371) after 33
-exclusions of 36 points, and 160 of 161 cover points hit. ``c_tx_queue_full`` stays excluded with
+The run of ``.ci/run`` on commit 2393c0b, with 92 runs, gave 99.8% of lines (3,534 of 3,541) and
+99.6% of branches (1,365 of 1,371) after the same exclusions. In both runs every cover point but the
+excluded one was hit. ``c_tx_queue_full`` stays excluded with
 its reason in ``dv/coverage_waivers.txt``. The earlier run on commit aa53b6e gave 99.3% of lines,
 because the constant functions of ``gfh_cmac`` were not yet excluded.
 
