@@ -753,8 +753,9 @@ These tests were added for points that the other tests did not reach.
 
 The figures below come from ``make coverage`` in the run of ``.ci/run`` on a clean clone of commit
 0685de5, over 98 runs (the tests of ``tests.list`` that are not listed as known issues, and the 5
-unit testbenches). The ``?:`` arms are not held to the target. One branch of the play-out, added with
-the counting of PRBs that a carrier change cut, is not reached by any test.
+unit testbenches). The ``?:`` arms are not held to the target. The one branch of the play-out that no test
+reaches is the saturation arm of the counter behind the rebase-length assertion, which is not
+synthesized and has no exclusion.
 
 .. list-table::
    :header-rows: 1
