@@ -41,52 +41,55 @@ with an unknown enable writes X. Verilator turns the X of the models into random
 Netlists of the runs
 --------------------
 
-The gate-level runs sign off the RTL of commit ef64cf3. ``make synth`` was run for all 15 unit
-instances on commit 55fd50c, and the two section tables and the glue again on commit ef64cf3. The RTL
-of the other 13 units differs between the two commits only in the RAM wrappers, whose macro-shape
-function moved into ``gfh_ram_pkg``. The ingress netlist, synthesized again on commit ef64cf3 as a
-check, is the same as that of commit 55fd50c apart from the source-line attributes, and the glue
-netlist is the same byte for byte.
+The gate-level runs sign off the RTL of commit 4dc6cfd. Every netlist comes from a run of ``make
+synth`` on a commit whose RTL of that unit is the RTL of commit 4dc6cfd, as listed in the synthesis
+note. The glue of ``gfh_top`` was synthesized on commit 4dc6cfd by ``make sta-top`` just before the
+runs below. We ran the two targets of ``make gate`` one after the other with ``JOBS=2``,
+``gate-test`` and then ``gate-xcheck``, so that the Icarus build started only with 12 GB free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit of the netlists
+     - Units
+   * - 4dc6cfd
+     - glue, ``gfh_playout``, ``gfh_ul_capture``, ``gfh_tx_sched``
+   * - ed0ae18
+     - ``gfh_sect_table``, ``gfh_sect_table_dl``, ``gfh_egress``
+   * - 97098bb
+     - ``gfh_time_base``, ``gfh_ingress``, ``gfh_dl_jb``, ``gfh_weight_store``,
+       ``gfh_weight_store_ul``
+   * - 55fd50c
+     - ``gfh_csr``, ``gfh_bfp_decomp``, ``gfh_dl_beamformer``, ``gfh_ul_combiner``
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Netlists
-     - Commit of the netlists
      - RTL of the other units
      - Result
    * - X check
      - glue and all 15 unit runs
-     - ef64cf3 for the section tables and the glue, 55fd50c for the other 13 units
      - none
      - passes
    * - ``dl_basic`` and ``ul_basic``
      - the nine units of ``GATE_UNITS`` (below)
-     - 55fd50c
-     - ef64cf3
-     - both pass
-   * - ``dl_basic`` and ``ul_basic``
-     - the nine units of ``GATE_UNITS``
-     - 55fd50c
-     - 55fd50c
-     - both pass
-   * - ``dl_basic`` and ``ul_basic``
-     - ``gfh_dl_beamformer``, ``gfh_ul_combiner``
-     - 55fd50c
-     - 55fd50c
+     - 4dc6cfd
      - both pass
 
-Earlier runs passed the X check on netlists of commits 5ef33b0 and ab65dc8, and ``dl_basic`` and
-``ul_basic`` with seven units as netlists on commit 5ef33b0. The beamformer and combiner netlists of
-those runs had the earlier ``gfh_cmac``, with two 16 × 8 partial multiplies per product, so the runs
-above are the first at gate level of its Booth multiplier and carry-save tree.
+Both checks also passed on the RTL of commit ef64cf3, with the netlists of commit 55fd50c and, for
+the section tables and the glue, of commit ef64cf3. ``dl_basic`` and ``ul_basic`` passed on the RTL
+and netlists of commit 55fd50c, both with the nine units and with the beamformer and combiner alone,
+the first gate-level runs of the Booth multiplier and carry-save tree of ``gfh_cmac``. Before that,
+the X check passed on netlists of commits 5ef33b0 and ab65dc8, and the two tests with seven units as
+netlists on commit 5ef33b0.
 
 Top-level tests
 ---------------
 
 ``make gate`` builds the RTL top with the units of ``GATE_UNITS`` as netlists and the others as RTL.
-By default these are nine units, 403,411 cells or 40 % of the 1,008,492 cells of the synthesis
+By default these are nine units, 403,695 cells or 40 % of the 1,008,243 cells of the synthesis
 table:
 
 - ``gfh_time_base`` (6,231 cells)
@@ -95,9 +98,9 @@ table:
 - ``gfh_bfp_decomp`` (12,833 cells)
 - ``gfh_dl_beamformer`` (114,431 cells)
 - ``gfh_ul_combiner`` (116,214 cells)
-- ``gfh_playout`` (21,662 cells)
-- ``gfh_egress`` (25,783 cells)
-- ``gfh_tx_sched`` (28,499 cells)
+- ``gfh_playout`` (21,959 cells)
+- ``gfh_egress`` (25,922 cells)
+- ``gfh_tx_sched`` (28,347 cells)
 
 They carry the downlink from the MAC through the decompressor, and from the play-out scheduler through
 the beamformer to the radio, and the uplink from the radio through the combiner and from the transmit
@@ -118,7 +121,7 @@ make rule, so a parallel make verilated the beamformer twice and compiled it whi
 rewrote it, and the compiler stopped with a bus error. ``syn/gate.mk`` therefore lets the first
 Verilator call only write the makefiles, rewrites the rule with grouped targets and then runs make
 itself. ``JOBS`` sets how many blocks are verilated and compiled at once, and each Verilator run
-takes about 3 GB, so the runs below used ``JOBS=2`` or one job.
+takes about 3 GB, so the runs below used ``JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -126,54 +129,28 @@ takes about 3 GB, so the runs below used ``JOBS=2`` or one job.
    * - Test
      - Netlists
      - Result
-     - Core cycles
+     - Simulated time
      - Processor time
      - Wall time
    * - ``dl_basic``, seed 11
-     - nine units, RTL of ef64cf3
+     - nine units, RTL of 4dc6cfd
      - passes
-     - 116,093
-     - 130.4 s
-     - 2 min 11 s
+     - 189 us
+     - 155.0 s
+     - 2 min 35 s
    * - ``ul_basic``, seed 31
-     - nine units, RTL of ef64cf3
+     - nine units, RTL of 4dc6cfd
      - passes
-     - 157,862
-     - 239.4 s
-     - 4 min 1 s
-   * - ``dl_basic``, seed 11
-     - beamformer and combiner
-     - passes
-     - 116,093
-     - 59.2 s
-     - 2 min 58 s
-   * - ``ul_basic``, seed 31
-     - beamformer and combiner
-     - passes
-     - 157,862
-     - 81.0 s
-     - 3 min 46 s
-   * - ``dl_basic``, seed 11
-     - nine units, RTL of 55fd50c
-     - passes
-     - 116,093
-     - 93.2 s
-     - 1 min 34 s
-   * - ``ul_basic``, seed 31
-     - nine units, RTL of 55fd50c
-     - passes
-     - 157,862
-     - 117.2 s
-     - 1 min 57 s
+     - 257 us
+     - 231.4 s
+     - 3 min 52 s
 
-The build on the RTL of commit ef64cf3 started from an empty folder and took 27 min 13 s on two
-jobs, with at most 3.5 GB in one process. For 7 minutes of it every process of the machine was
-stopped for another measurement. On commit 55fd50c the build with the beamformer and combiner took
-31 min 26 s on two jobs with at most 2.9 GB in one process, including the rebuild after the failure
-above. The build with the nine netlists on that commit was stopped three times when free memory fell
-under 4 GB and once to go from one job to two, and make took it up again each time where it had
-stopped. The tests ran at 660 to 1,960 core cycles per processor second, and wall times are from a
-shared machine with layout runs and other builds beside them.
+The build took 21 min 56 s on two jobs from an empty folder, with at most 3.9 GB in one process. Its
+first Verilator call, which only reads the design and writes the makefiles, took 78 s. The two
+tests then ran one after another, so ``make gate-test`` took 28 min 23 s in all. The tests ran at
+about 750 and 680 core cycles per processor second. On the RTL of commit ef64cf3 the same tests took
+130.4 s and 239.4 s of processor time, and the build took 27 min 13 s with at most 3.5 GB in one
+process. Wall times are from a shared machine with other builds beside them.
 
 Whole netlist in Verilator
 --------------------------
@@ -244,10 +221,10 @@ edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
    * - ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``
      - known
 
-The check passes on the netlists of commit ef64cf3 (table above), and every control output is known
-after reset. The Icarus build took 3 min 46 s with a peak of 10.8 GB, and the run took 3 min 49 s
-with 3.7 GB, beside the Verilator build of the top-level tests. An earlier Icarus build peaked at
-11.1 GB, so about 11 GB must be free for it.
+The check passes on the netlists of the RTL of commit 4dc6cfd (table above), and every control
+output is known after reset. The Icarus build took 3 min 23 s with a peak of 10.8 GB, and the run
+took 3 min 5 s with 3.7 GB. An earlier Icarus build peaked at 11.1 GB, so about 11 GB must be free
+for it.
 
 Not run
 -------

@@ -156,29 +156,31 @@ the first with the reference pin, confirm this (next section).
 Results
 -------
 
-The figures below are from ``make synth`` on the RTL of commit 97098bb, which is that of commit
-ef64cf3. Each run was made on the commit given here, and the files of its unit have not changed since.
+The figures below are from ``make synth`` on the RTL of commit 4dc6cfd. Each run was made on the
+commit given here, and the files of its unit did not change between that commit and commit 4dc6cfd.
 
-- Nine runs are from commit 97098bb: ``gfh_time_base``, ``gfh_ingress``, ``gfh_dl_jb``, both weight
-  stores, ``gfh_playout``, ``gfh_ul_capture``, ``gfh_tx_sched`` and ``gfh_egress``. Eight of them
-  contain a RAM wrapper, whose macro-shape function moved into ``gfh_ram_pkg`` after commit 55fd50c.
-  They took 48 min 47 s one after another on one job beside two layout runs, with at most 1.1 GB in
-  one process.
+- ``gfh_playout``, ``gfh_ul_capture`` and ``gfh_tx_sched`` are from commit 4dc6cfd. They took
+  15 min 38 s one after another on one job beside two layout runs, with at most 0.9 GB in one process.
+- Both section tables and ``gfh_egress`` are from commit ed0ae18. They took 26 min 12 s on one job,
+  with at most 2.3 GB in one process.
+- ``gfh_time_base``, ``gfh_ingress``, ``gfh_dl_jb`` and both weight stores are from commit 97098bb,
+  the first commit whose SDC counts the port delays from a flop's clock pin.
 - ``gfh_csr``, ``gfh_bfp_decomp``, ``gfh_dl_beamformer`` and ``gfh_ul_combiner`` are from commit
   55fd50c. The run of all 15 units on that commit took 1 h 53 min on two jobs beside two layout runs,
   with at most 2.2 GB in one process.
-- The two section tables are from commit ef64cf3. That run took 17 min 31 s on two jobs and gave the
-  figures of commit ee7bd66, after the layer test and the hold of the queue pops at a carrier change.
-  The worst path of both runs goes from ``i_cons_slot`` through ``car_cfg_for_slot`` into the stream
-  size registers, not through a pop decision.
 
-Every one of the nine runs on commit 97098bb gave the summary and the three worst setup and hold
-paths of its earlier run again, digit for digit. Its netlist is the same as the earlier one once the
-source-line attributes are removed, so neither the moved shape function nor the reference pin of the
-port delays changes a cell or a slack. The earlier runs are those of commit 55fd50c, which used the
-SDC before the reference pin. Setup is at WC and hold at BC. A slack is the worst over the unit in picoseconds, and the hold column gives the MAC clock in
-parentheses where a unit has one. Cells are the mapped Yosys count, macros included, before the
-fan-out buffers.
+On commit 97098bb we synthesized nine units again: the five of that commit above and the play-out,
+uplink capture, transmit scheduler and egress, whose later runs have since replaced them. Eight of
+them contain a RAM wrapper, whose macro-shape function moved into ``gfh_ram_pkg`` after commit
+55fd50c. Each of the nine gave the summary and the three worst setup and hold paths of its run on
+commit 55fd50c again, digit for digit, and the same netlist once the source-line attributes are
+removed. Neither the moved shape function nor the reference pin of the port delays therefore changes
+a cell or a slack. The nine runs took 48 min 47 s one after another on one job, with at most 1.1 GB in
+one process.
+
+Setup is at WC and hold at BC. A slack is the worst over the unit in picoseconds, and the hold column
+gives the MAC clock in parentheses where a unit has one. Cells are the mapped Yosys count, macros
+included, before the fan-out buffers.
 
 .. list-table::
    :header-rows: 1
@@ -224,17 +226,17 @@ fan-out buffers.
      - 31.1
      - 0
    * - ``gfh_sect_table``
-     - 123,587
+     - 123,400
      - 272
-     - 364.3
+     - 399.9
      -
      - 0
      - 10.4
      - 0
    * - ``gfh_sect_table_dl``
-     - 108,507
+     - 108,760
      - 160
-     - 301.7
+     - 277.2
      -
      - 0
      - 10.4
@@ -280,39 +282,39 @@ fan-out buffers.
      - 23.7
      - 0
    * - ``gfh_playout``
-     - 21,662
+     - 21,959
      - 6
-     - 468.1
+     - 494.5
      -
      - 0
      - −6.6
      - 274
    * - ``gfh_ul_capture``
-     - 106,673
+     - 106,074
      - 112
-     - 474.6
+     - 442.9
      -
      - 0
      - 15.4
      - 0
    * - ``gfh_tx_sched``
-     - 28,499
+     - 28,347
      - 16
-     - 290.2
+     - 140.6
      -
      - 0
      - 9.4
      - 0
    * - ``gfh_egress``
-     - 25,783
+     - 25,922
      - 4
-     - 217.4
-     - 1,596.6
+     - 365.8
+     - 1,628.9
      - 0
      - 22.1 (MAC 36.7)
      - 0
 
-The 15 runs add up to 1,008,492 cells, one run for every unit instance of the top level.
+The 15 runs add up to 1,008,243 cells, one run for every unit instance of the top level.
 
 Since commit 2aa9eb2, ``gfh_cmac`` builds its multiplies from radix-4 Booth partial products and a
 carry-save tree, and both units meet setup. On commit ab65dc8, where each multiply was split into two
@@ -346,11 +348,16 @@ beamformer and 724.2 ps in the combiner.
      - ``g_stage[3].g_layer[0].u_cmac.partial_sum_r[2][4]``
      - 724.2
 
-Every other unit meets setup with at least 217 ps to spare. The hold failures are all input ports
-that write a register file directly: ``i_tb`` into the ingress side FIFO, and ``i_bf_y`` and
-``i_bf_user`` into the play-out FIFO. The port arrives at 43 ps against the macro's 50 ps hold. In the
-design these ports are driven by flops, and with their real drivers both paths meet hold (next
-section).
+The section tables take their worst path from ``i_cons_slot`` (downlink) or ``i_car`` (uplink)
+through ``car_cfg_for_slot`` into the stream size registers (``next_prb_r``), not through a pop
+decision. The worst path of ``gfh_tx_sched`` runs from the shaper settings (``i_cfg``) through an OR
+chain into ``cap_threshold_r`` of ``gfh_shaper``. That module has not changed, and the same path had
+290.2 ps on commit 55fd50c, so its mapping came out slower in the flattened unit after the change to
+``gfh_tx_copy``. Every other unit meets setup with at least 277 ps to spare. The hold failures are
+all input ports that write a register file directly: ``i_tb`` into the ingress side FIFO, and
+``i_bf_y`` and ``i_bf_user`` into the play-out FIFO. The port arrives at 43 ps against the macro's
+50 ps hold. In the design these ports are driven by flops, and with their real drivers both paths
+meet hold (next section).
 
 Paths between units
 -------------------
@@ -363,13 +370,13 @@ netlists of ``make synth``, and runs outside CI.
   is the glue of the top level, 3,497 cells: the OR trees that merge the counter and interrupt events,
   and the split of the C-plane record valid by direction.
 - ``syn/sta_top.tcl`` links the glue and the 15 unit netlists (``1_2_yosys.v`` of each run) under
-  ``gfh_top`` in OpenROAD, flat, 1,011,974 cells in all. Every instance takes the run with its own
+  ``gfh_top`` in OpenROAD, flat, 1,011,725 cells in all. Every instance takes the run with its own
   parameters, so ``u_dl_sect_table`` and ``u_ul_weights`` take the ``gfh_sect_table_dl`` and
   ``gfh_weight_store_ul`` netlists, renamed. The Verilog reader takes no parameter lists, so
   ``syn/synth.mk`` strips them from the glue netlist.
 - ``syn/constraint.sdc`` is read at the top ports, so both clocks and all port delays are those of the
   block. ``repair_design -pre_placement`` then buffers the whole design as in the unit runs, which adds
-  170,992 buffers.
+  171,296 buffers.
 - Every top-level net is traced from the unit pins that it reaches, back through the glue cells, to
   the unit pins or input ports that drive it. For every pair of driving and receiving unit, OpenSTA
   reports the paths through the driving pins and then the receiving pins, setup at WC and hold at BC.
@@ -377,12 +384,12 @@ netlists of ``make synth``, and runs outside CI.
 
 The figures of every pair go to ``top_timing.txt`` and the worst setup and hold path of every pair to
 ``top_paths.txt``, in ``build/synth/gfh_top_glue/reports/asap7/gfh_top_glue/base/``. The run below is
-on commit 97098bb, with the glue synthesized again on that commit and the unit netlists of the table
-above. It took 36 min 18 s on one job beside two layout runs, with at most 6.5 GB. The glue netlist
-is the same as that of commit ef64cf3 apart from the source-line attributes. The previous run, on
-the unit netlists of commit ab65dc8, also met every crossing. It came before the fixes of the
-ingress, decompressor, egress and jitter buffer and before the new multiplier of the beamformer and
-combiner.
+on commit 4dc6cfd, with the glue synthesized again on that commit and the unit netlists of the table
+above. It took 35 min 19 s on one job, with at most 6.8 GB. Two earlier runs also met every crossing.
+On commit 97098bb, before the last RTL changes of the section tables, play-out, uplink capture,
+transmit scheduler and egress, the closest crossing was the same as below at 77.3 ps. On the unit
+netlists of commit ab65dc8, before the new multiplier of the beamformer and combiner, the worst setup
+slack of the linked design was −49.3 ps, inside the beamformer as in its unit run.
 
 Every crossing meets setup at WC and hold at BC, and no endpoint fails. Slacks are in picoseconds, and
 the last two rows take the ports of the top level together.
@@ -392,89 +399,88 @@ Driving unit         Receiving unit       Setup WC (ps)  Hold BC (ps)  Failing (
 ===================  ===================  =============  ============  =======================
 ``u_bfp_decomp``     ``u_dl_jb``          1,259.0        62.5          0, 0
 ``u_bfp_decomp``     ``u_ingress``        768.6          73.5          0, 0
-``u_csr``            ``u_dl_jb``          879.6          87.8          0, 0
-``u_csr``            ``u_dl_sect_table``  557.5          63.7          0, 0
+``u_csr``            ``u_dl_jb``          879.1          90.3          0, 0
+``u_csr``            ``u_dl_sect_table``  530.8          63.4          0, 0
 ``u_csr``            ``u_dl_weights``     1,076.2        63.0          0, 0
-``u_csr``            ``u_egress``         781.3          54.4          0, 0
-``u_csr``            ``u_ingress``        813.0          80.6          0, 0
-``u_csr``            ``u_playout``        655.7          66.9          0, 0
-``u_csr``            ``u_tx_sched``       500.0          37.8          0, 0
-``u_csr``            ``u_ul_capture``     660.6          80.6          0, 0
-``u_csr``            ``u_ul_sect_table``  620.6          64.6          0, 0
+``u_csr``            ``u_egress``         906.9          52.1          0, 0
+``u_csr``            ``u_ingress``        789.5          80.3          0, 0
+``u_csr``            ``u_playout``        791.9          65.7          0, 0
+``u_csr``            ``u_tx_sched``       350.5          37.8          0, 0
+``u_csr``            ``u_ul_capture``     638.4          67.6          0, 0
+``u_csr``            ``u_ul_sect_table``  599.8          64.3          0, 0
 ``u_csr``            ``u_ul_weights``     1,005.8        63.0          0, 0
-``u_dl_beamformer``  ``u_playout``        1,210.9        9.8           0, 0
+``u_dl_beamformer``  ``u_playout``        1,213.8        9.8           0, 0
 ``u_dl_jb``          ``u_bfp_decomp``     616.1          128.1         0, 0
 ``u_dl_jb``          ``u_csr``            1,391.0        79.3          0, 0
-``u_dl_jb``          ``u_playout``        994.5          60.2          0, 0
+``u_dl_jb``          ``u_playout``        993.5          50.5          0, 0
 ``u_dl_sect_table``  ``u_csr``            1,387.6        71.2          0, 0
-``u_dl_sect_table``  ``u_playout``        1,433.9        47.6          0, 0
+``u_dl_sect_table``  ``u_playout``        1,035.6        60.1          0, 0
 ``u_dl_weights``     ``u_csr``            1,129.1        72.3          0, 0
-``u_dl_weights``     ``u_playout``        1,425.6        75.9          0, 0
-``u_egress``         ``u_csr``            1,208.0        78.9          0, 0
-``u_egress``         ``u_tx_sched``       780.5          48.9          0, 0
-``u_egress``         ``u_ul_capture``     576.5          39.2          0, 0
+``u_dl_weights``     ``u_playout``        1,425.7        75.9          0, 0
+``u_egress``         ``u_csr``            1,207.2        78.9          0, 0
+``u_egress``         ``u_tx_sched``       564.3          48.9          0, 0
+``u_egress``         ``u_ul_capture``     572.3          39.6          0, 0
 ``u_ingress``        ``u_bfp_decomp``     1,011.0        66.3          0, 0
 ``u_ingress``        ``u_csr``            1,383.3        69.0          0, 0
-``u_ingress``        ``u_dl_sect_table``  1,289.9        62.0          0, 0
+``u_ingress``        ``u_dl_sect_table``  1,290.0        62.0          0, 0
 ``u_ingress``        ``u_ul_sect_table``  1,307.8        62.0          0, 0
-``u_playout``        ``u_csr``            1,119.0        78.8          0, 0
+``u_playout``        ``u_csr``            1,129.3        78.8          0, 0
 ``u_playout``        ``u_dl_beamformer``  1,482.3        36.7          0, 0
-``u_playout``        ``u_dl_jb``          690.4          51.7          0, 0
-``u_playout``        ``u_dl_sect_table``  498.9          37.2          0, 0
+``u_playout``        ``u_dl_jb``          754.7          51.8          0, 0
+``u_playout``        ``u_dl_sect_table``  474.0          37.2          0, 0
 ``u_playout``        ``u_dl_weights``     636.2          52.6          0, 0
 ``u_time_base``      ``u_csr``            797.7          80.8          0, 0
 ``u_time_base``      ``u_dl_jb``          1,332.2        103.0         0, 0
 ``u_time_base``      ``u_dl_sect_table``  1,422.5        76.7          0, 0
-``u_time_base``      ``u_egress``         676.3          69.3          0, 0
-``u_time_base``      ``u_ingress``        1,339.0        23.3          0, 0
-``u_time_base``      ``u_playout``        788.8          69.6          0, 0
-``u_time_base``      ``u_tx_sched``       1,027.6        63.4          0, 0
-``u_time_base``      ``u_ul_capture``     752.6          62.9          0, 0
+``u_time_base``      ``u_egress``         762.9          68.2          0, 0
+``u_time_base``      ``u_ingress``        1,363.1        23.8          0, 0
+``u_time_base``      ``u_playout``        755.3          76.9          0, 0
+``u_time_base``      ``u_tx_sched``       971.2          63.9          0, 0
+``u_time_base``      ``u_ul_capture``     752.6          66.0          0, 0
 ``u_time_base``      ``u_ul_sect_table``  1,422.5        76.7          0, 0
-``u_tx_sched``       ``u_csr``            1,090.3        93.1          0, 0
-``u_tx_sched``       ``u_egress``         417.9          62.5          0, 0
-``u_tx_sched``       ``u_ul_sect_table``  1,205.7        37.2          0, 0
+``u_tx_sched``       ``u_csr``            1,079.1        93.1          0, 0
+``u_tx_sched``       ``u_egress``         595.7          62.5          0, 0
+``u_tx_sched``       ``u_ul_sect_table``  1,202.4        37.2          0, 0
 ``u_ul_capture``     ``u_csr``            1,373.7        91.3          0, 0
-``u_ul_capture``     ``u_egress``         576.5          97.7          0, 0
-``u_ul_capture``     ``u_tx_sched``       835.8          65.0          0, 0
+``u_ul_capture``     ``u_egress``         572.3          97.7          0, 0
+``u_ul_capture``     ``u_tx_sched``       831.0          66.2          0, 0
 ``u_ul_capture``     ``u_ul_combiner``    1,264.6        36.7          0, 0
-``u_ul_capture``     ``u_ul_sect_table``  563.5          37.2          0, 0
+``u_ul_capture``     ``u_ul_sect_table``  597.9          37.1          0, 0
 ``u_ul_capture``     ``u_ul_weights``     700.7          37.6          0, 0
 ``u_ul_combiner``    ``u_ul_capture``     1,279.4        36.7          0, 0
 ``u_ul_sect_table``  ``u_csr``            1,388.7        70.7          0, 0
-``u_ul_sect_table``  ``u_tx_sched``       77.3           81.0          0, 0
+``u_ul_sect_table``  ``u_tx_sched``       128.5          81.6          0, 0
 ``u_ul_sect_table``  ``u_ul_capture``     1,450.0        60.9          0, 0
 ``u_ul_weights``     ``u_csr``            1,101.5        84.2          0, 0
 ``u_ul_weights``     ``u_ul_capture``     1,427.4        77.8          0, 0
-input ports          every unit           539.4          22.1          0, 0
+input ports          every unit           365.8          22.1          0, 0
 every unit           output ports         947.5          42.2          0, 0
 ===================  ===================  =============  ============  =======================
 
-Setup is tightest from the uplink section table into the transmit scheduler, at 77.3 ps. The path
+Setup is tightest from the uplink section table into the transmit scheduler, at 128.5 ps. The path
 starts at the row-select register of the section-list RAM wrapper and runs through its buffer tree
-and the macro read multiplexer to ``o_list_sect``, 724 ps (674 ps on commit ab65dc8). In
-``gfh_tx_copy`` the PRB count of the section is then compared with nine multiples of the PRBs per
-packet and the results are summed into the packet count, 818 ps. The next closest crossings are the
-grant of the transmit scheduler into egress (417.9 ps), the consumer slot of the play-out into the
-downlink section table (498.9 ps), which ends in the stream size registers as the worst path of the
-table's own run does, and the shaper settings of the CSR block into the transmit scheduler
-(500.0 ps).
+and the macro read multiplexer to ``o_list_sect``, 720 ps. In ``gfh_tx_copy`` the PRB count of the
+section is then compared with nine multiples of the PRBs per packet and the results are summed into
+the packet count, 771 ps. The next closest crossings are the shaper settings of the CSR block into
+the transmit scheduler (350.5 ps), the worst path of that unit's own run, and the consumer slot of
+the play-out into the downlink section table (474.0 ps), which ends in the stream size registers as
+the worst path of the table's own run does.
 
 Four crossings have a combinational path through a unit:
 
 - the buffer request of egress through the bank-conflict check of the uplink capture buffer to its
-  grant and back into egress (576.5 ps, listed for both directions)
+  grant and back into egress (572.3 ps, listed for both directions)
 - the core reset through ``o_ready`` of the decompressor into ingress (768.6 ps)
-- the core reset through egress into the shaper of the transmit scheduler (780.5 ps)
+- the core reset through egress into the shaper of the transmit scheduler (564.3 ps)
 - the core reset through the uplink capture to ``o_rrx_tready`` (948.9 ps)
 
 Hold is tightest where a flop of one unit writes a register file of another. The beamformer output
 register reaches the play-out FIFO with 9.8 ps to spare over the macro's 50 ps hold time, and the time
-base reaches the ingress side FIFO with 23.3 ps. These are the two hold failures of the unit runs,
+base reaches the ingress side FIFO with 23.8 ps. These are the two hold failures of the unit runs,
 which go away with their real drivers. No input port of the top level misses hold in this run, the
-closest being ``i_rst_n`` at 22.1 ps. Over the whole linked design the worst setup slack is 77.3 ps,
-the crossing above, and the worst hold slack is 9.4 ps, the figure of the transmit scheduler's own
-run. On the netlists of commit ab65dc8 the worst setup slack was −49.3 ps, inside the beamformer.
+closest being ``i_rst_n`` at 22.1 ps. Over the whole linked design the worst setup slack is
+128.5 ps, the crossing above, and the worst hold slack is 9.4 ps, the figure of the transmit
+scheduler's own run.
 
 Hold is checked with ideal clocks and no clock uncertainty, before clock-tree synthesis and hold
 repair. Margins of 10 to 25 ps can be smaller than the clock skew of the placed design, so the

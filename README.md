@@ -191,13 +191,13 @@ at least half its processor time, and the older 2-core runs above already used 1
 
 ### Synthesis, layout and gate level
 
-- `make synth` maps all 15 unit instances (1,008,492 cells) and times them before placement. Every
+- `make synth` maps all 15 unit instances (1,008,243 cells) and times them before placement. Every
   unit meets setup at the slow corner, the beamformer and combiner with 510.0 ps and 552.0 ps to
   spare since their multiplies use Booth partial products and a carry-save tree. The commit of each
   figure is in `doc/synthesis.rst`.
 - `make sta-top` links the 15 unit netlists under the top level and times the paths between units.
-  On commit 97098bb every crossing meets setup at the slow corner and hold at the fast corner,
-  the closest by 77.3 ps (uplink section table into the transmit scheduler) and 9.8 ps (beamformer
+  On commit 4dc6cfd every crossing meets setup at the slow corner and hold at the fast corner,
+  the closest by 128.5 ps (uplink section table into the transmit scheduler) and 9.8 ps (beamformer
   into the play-out FIFO), so every unit also meets hold once it is linked.
 - `make pnr` lays out each unit on its own: the CSR, jitter buffer and both weight stores at the
   reduced sizes of `GFH_LAYOUT_REDUCED` (2 layers, 24 PRBs, 512 beams, 12-bit counters), the
@@ -211,8 +211,8 @@ at least half its processor time, and the older 2-core runs above already used 1
   runs have not finished or not started (see the known issues and `doc/layout.rst`).
 - `make gate` runs `dl_basic` and `ul_basic` in Verilator with nine units as netlists (time base,
   CSR, ingress, decompressor, beamformer, combiner, play-out, transmit scheduler, egress), each
-  verilated on its own as a hierarchical block, and both pass on the RTL of commit ef64cf3. The X
-  check of the whole netlist of that commit in Icarus passes: every control output is known after a
+  verilated on its own as a hierarchical block, and both pass on the RTL of commit 4dc6cfd. The X
+  check of the whole netlist of that RTL in Icarus passes: every control output is known after a
   reset from X. Earlier runs of both checks found two RTL faults, now fixed (`doc/gate_level.rst`).
 
 ## Known issues
