@@ -248,9 +248,6 @@ at least half its processor time, and the older 2-core runs above already used 1
   inputs, on nets that fan out unbuffered to the eight lanes. Placement buffers such nets, but no
   layout has shown it yet.
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
-- `make gate` was last run on the RTL of commit ef64cf3 and `make sta-top` on the netlists of commit
-  97098bb. The RTL of the play-out, egress, section tables, transmit scheduler and UL capture has
-  changed since, so neither check covers those changes yet.
 - The gate-level top-level tests run 9 of the 15 units as netlists. The whole netlist under the
   testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
   cells in every block run, and its first step alone passed 8.7 GB beside the layout runs, while a
