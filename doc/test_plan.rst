@@ -1328,12 +1328,12 @@ figure of ``full_load`` cannot reach its bound of 23,000 bytes. The burst check 
 
 The release rules that lie outside the tests are not all met:
 
-- ``make synth`` meets setup in every unit on the netlists of commit ef64cf3 (the section tables)
-  and 55fd50c (the other units, whose RTL is unchanged up to ef64cf3).
-- ``make pnr`` has passing layouts of the decompressor and of the part ``gfh_cmac``. The ingress
-  misses hold by 1.2 ps after two runs, the time base and the play-out had not ended when this was
-  written, the other runs were not started, and the top level is not laid out (see the layout
-  note).
+- ``make synth`` meets setup in every unit on netlists of the RTL of commit 4dc6cfd (the synthesis
+  note gives the commit each netlist was made on).
+- ``make pnr`` has passing layouts of the time base, the decompressor and the parts ``gfh_cmac`` and
+  ``gfh_bfp_comp``. The ingress misses hold by 1.2 ps after two runs, both glue runs of the
+  beamformer and combiner stopped in clock-tree synthesis, the other units have not been laid out
+  on their current RTL, and the top level is not laid out (see the layout note).
 - ``make gate`` passes ``dl_basic`` and ``ul_basic`` with 9 of the 15 units as netlists, the
   beamformer and combiner among them, and the X check of the whole netlist. The whole netlist did
   not build in Verilator here (see the gate-level note).
