@@ -720,38 +720,9 @@ module gfh_tb_tests_probe;
 
   // Uplink packets that never left against drops and reset losses, and the model's counters
   task automatic phase_check(string where, bit counters);
-    int unsent;
-    longint drops;
-    longint loss;
-    longint value;
     /*verilator no_inline_task*/
     csr_pause();
-    tb_top.u_env.counter(C_TX_RESET_LOSS, loss);
-    unsent = 0;
-    drops  = 0;
-    for (int s = 0; s < NSTREAM; s++) begin
-      int sym;
-      int section;
-      int start;
-      int num;
-      int width;
-      int dl;
-      unsent += tb_top.u_mac.tx_skipped[s];
-      for (int k = tb_top.u_mac.tx_next_index[s]; k < gfh_dpi_ul_packets(s); k++)
-      if (gfh_dpi_ul_packet_info(s, k, sym, section, start, num, width, dl) == 0) unsent++;
-      tb_top.u_env.counter(C_UL_STREAM + 4 * s + CU_TX_DROP_GRANT, value);
-      drops += value;
-      tb_top.u_env.counter(C_UL_STREAM + 4 * s + CU_TX_DROP_RELEASE, value);
-      drops += value;
-    end
-    if (unsent != drops + loss)
-      tb_fail($sformatf(
-              "%s: %0d uplink packets never left, %0d counted as drops and %0d as reset loss",
-              where,
-              unsent,
-              drops,
-              loss
-              ));
+    tb_top.u_tests_reset.check_ul_accounting(where);
     if (counters) tb_top.u_env.check_model_counters(where);
     tb_top.u_env.expect_counter(C_UNDERRUN, 0, {where, ": underrun"});
     tb_top.u_env.expect_counter(C_ING_DROP, 0, {where, ": ingress drop"});

@@ -166,13 +166,21 @@ module gfh_tb_tests_reset;
   // counters are compared with the model only after a MAC-domain reset.
   task automatic finish_common(int last_sym, bit compare_counters);
     longint deadline;
+    /*verilator no_inline_task*/
+    deadline = tadd(air_of(sym_wrap(last_sym + 1)), ns2cyc(ul_txwin_ns));
+    tb_top.u_env.wait_now(tadd(deadline, 2000));
+    check_ul_accounting("end of test");
+    if (compare_counters) tb_top.u_env.check_model_counters("end of test");
+    tb_top.u_env.expect_counter(C_UNDERRUN, 0, "underrun");
+  endtask
+
+  // Every uplink packet of the model left, or is counted as a drop or a reset loss
+  task automatic check_ul_accounting(string where);
     longint loss;
     longint drops;
     longint value;
     int unsent;
     /*verilator no_inline_task*/
-    deadline = tadd(air_of(sym_wrap(last_sym + 1)), ns2cyc(ul_txwin_ns));
-    tb_top.u_env.wait_now(tadd(deadline, 2000));
     tb_top.u_env.counter(C_TX_RESET_LOSS, loss);
     unsent = 0;
     drops  = 0;
@@ -193,13 +201,12 @@ module gfh_tb_tests_reset;
     end
     if (unsent != drops + loss)
       tb_fail($sformatf(
-              "%0d uplink packets never left, %0d counted as drops and %0d as reset loss",
+              "%s: %0d uplink packets never left, %0d counted as drops and %0d as reset loss",
+              where,
               unsent,
               drops,
               loss
               ));
-    if (compare_counters) tb_top.u_env.check_model_counters("end of test");
-    tb_top.u_env.expect_counter(C_UNDERRUN, 0, "underrun");
   endtask
 
 endmodule
