@@ -130,6 +130,12 @@ endif
 
 # SETTINGS
 export CORE_UTILIZATION = 40
+
+# A section lane holds 20 (DL) or 34 (UL) register-file macros, which with their 6 um halos take more
+# than the whole core at 40 %, so the macro placer stops (MPL-0065). Its runs take a larger core.
+ifneq ($(filter $(GFH_UNIT),gfh_sect_lane_dl gfh_sect_lane_ul),)
+export CORE_UTILIZATION = 20
+endif
 export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT = 100
 
