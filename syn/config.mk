@@ -131,10 +131,18 @@ endif
 # SETTINGS
 export CORE_UTILIZATION = 40
 
-# A section lane holds 20 (DL) or 34 (UL) register-file macros, which with their 6 um halos take more
-# than the whole core at 40 %, so the macro placer stops (MPL-0065). Its runs take a larger core.
-ifneq ($(filter $(GFH_UNIT),gfh_sect_lane_dl gfh_sect_lane_ul),)
+# The DL section lane holds 20 register-file macros, which with their 6 um halos take more than the
+# whole core at 40 %, so the macro placer stops (MPL-0065). Its run takes a core at 20 %.
+ifeq ($(GFH_UNIT),gfh_sect_lane_dl)
 export CORE_UTILIZATION = 20
+endif
+
+# The UL lane has 34 such macros and would need a core of 52,000 um2 at 20 %, whose detailed routing
+# would take more memory than the build machine keeps free (the DL lane took 12 GB at 31,000 um2).
+# Its macros keep 3 um halos in a core at 30 % instead.
+ifeq ($(GFH_UNIT),gfh_sect_lane_ul)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 3 3
 endif
 export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT = 100
