@@ -68,8 +68,8 @@ endif
 endif
 
 # PARTS OF THE GLUE RUNS
-GFH_PARTS_gfh_dl_beamformer_glue = gfh_cmac
-GFH_PARTS_gfh_ul_combiner_glue = gfh_cmac
+GFH_PARTS_gfh_dl_beamformer_glue = gfh_bf_chain
+GFH_PARTS_gfh_ul_combiner_glue = gfh_comb_chain
 GFH_PARTS_gfh_sect_table_glue = gfh_sect_lane_ul
 GFH_PARTS_gfh_sect_table_dl_glue = gfh_sect_lane_dl
 GFH_PARTS_gfh_ul_capture_glue = gfh_bfp_comp

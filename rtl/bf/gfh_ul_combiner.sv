@@ -16,101 +16,38 @@ module gfh_ul_combiner
 
   localparam int unsigned USER_W = RADIO_USER_W + 1;
   localparam int unsigned CHAIN_LAT = RE_PER_BEAT - 1 + CMAC_LAT;  // skew, cell
-  localparam int unsigned BIAS_LAT = CMAC_LAT - 1;  // where stage 0 adds its partial sum
 
-  logic        [RE_PER_BEAT-1:0][  RE_W-1:0]           x_skew;
-  logic        [RE_PER_BEAT-1:0][NLAYER-1:0][RE_W-1:0] w_skew;
-  logic signed [      ACC_W-1:0]                       chain_re    [RE_PER_BEAT] [NLAYER];
-  logic signed [      ACC_W-1:0]                       chain_im    [RE_PER_BEAT] [NLAYER];
-  logic signed [      ACC_W-1:0]                       bias;
-  logic signed [      ACC_W-1:0]                       first_re_r  [     NLAYER];
-  logic signed [      ACC_W-1:0]                       first_im_r  [     NLAYER];
-  logic signed [      ACC_W-1:0]                       pair_re_r   [     NLAYER];
-  logic signed [      ACC_W-1:0]                       pair_im_r   [     NLAYER];
-  logic        [     NLAYER-1:0][  RE_W-1:0]           y_r;
-  logic        [   COMB_LAT-1:0]                       valid_r;
-  logic        [  CHAIN_LAT-1:0]                       first_r;
-  logic        [     USER_W-1:0]                       user_r      [   COMB_LAT];
-  logic                                                chain_valid;
-  logic                                                chain_first;
+  logic [ COMB_LAT-1:0] valid_r;
+  logic [CHAIN_LAT-1:0] first_r;
+  logic [   USER_W-1:0] user_r      [COMB_LAT];
+  logic                 chain_valid;
+  logic                 chain_first;
 
-  // INPUT SKEW
-  // Lane k enters its stage k cycles late so that it meets the partial sums of lane k - 1. The
-  // cells register their own operands.
-  for (genvar k = 0; k < RE_PER_BEAT; k++) begin : g_skew
-    if (k == 0) begin : g_direct
-      assign x_skew[k] = i_x[k];
-      assign w_skew[k] = i_w[k];
-    end else begin : g_delay
-      logic [RE_W-1:0] x_line_r[k];
-      logic [NLAYER-1:0][RE_W-1:0] w_line_r[k];
+  // LAYER CHAINS
+  // Every chain registers its operands and the first-beat flag on entry and its output at the end,
+  // so no flop of the unit sits between a port and a chain.
+  for (genvar l = 0; l < NLAYER; l++) begin : g_layer
+    logic [RE_PER_BEAT-1:0][RE_W-1:0] w_layer;
 
-      always_ff @(posedge i_clk) begin
-        x_line_r[0] <= i_x[k];
-        w_line_r[0] <= i_w[k];
-        for (int d = 1; d < k; d++) begin
-          x_line_r[d] <= x_line_r[d-1];
-          w_line_r[d] <= w_line_r[d-1];
-        end
-      end
-
-      assign x_skew[k] = x_line_r[k-1];
-      assign w_skew[k] = w_line_r[k-1];
+    for (genvar k = 0; k < RE_PER_BEAT; k++) begin : g_weight
+      assign w_layer[k] = i_w[k][l];
     end
-  end
 
-  // SYSTOLIC CHAIN
-  // Only the first beat of a subcarrier carries the rounding bias, the second adds to it later.
-  assign bias = first_r[BIAS_LAT-1] ? ROUND_BIAS : '0;
-
-  for (genvar k = 0; k < RE_PER_BEAT; k++) begin : g_stage
-    for (genvar l = 0; l < NLAYER; l++) begin : g_layer
-      logic signed [ACC_W-1:0] c_re;
-      logic signed [ACC_W-1:0] c_im;
-
-      if (k == 0) begin : g_bias
-        assign c_re = bias;
-        assign c_im = bias;
-      end else begin : g_chain
-        assign c_re = chain_re[k-1][l];
-        assign c_im = chain_im[k-1][l];
-      end
-
-      gfh_cmac u_cmac (
-          .i_clk (i_clk),
-          .i_a   (x_skew[k]),
-          .i_w   (w_skew[k][l]),
-          .i_c_re(c_re),
-          .i_c_im(c_im),
-          .o_c_re(chain_re[k][l]),
-          .o_c_im(chain_im[k][l])
-      );
-    end
-  end
-
-  // BEAT PAIR SUM
-  assign chain_valid = valid_r[CHAIN_LAT-1];
-  assign chain_first = first_r[CHAIN_LAT-1];
-
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < NLAYER; l++) begin
-      if (chain_valid && chain_first) begin
-        first_re_r[l] <= chain_re[RE_PER_BEAT-1][l];
-        first_im_r[l] <= chain_im[RE_PER_BEAT-1][l];
-      end
-      pair_re_r[l] <= first_re_r[l] + chain_re[RE_PER_BEAT-1][l];
-      pair_im_r[l] <= first_im_r[l] + chain_im[RE_PER_BEAT-1][l];
-    end
-  end
-
-  // ROUND AND SATURATE
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < NLAYER; l++) begin
-      y_r[l] <= {round_sample(pair_im_r[l]), round_sample(pair_re_r[l])};
-    end
+    gfh_comb_chain u_chain (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_valid),
+        .i_first(i_first),
+        .i_x    (i_x),
+        .i_w    (w_layer),
+        .o_y    (o_y[l])
+    );
   end
 
   // VALID AND SIDEBAND
+  assign chain_valid = valid_r[CHAIN_LAT-1];
+  assign chain_first = first_r[CHAIN_LAT-1];
+
   // valid_r carries second beats only past the pair sum, first beats stop at the chain end.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -132,15 +69,10 @@ module gfh_ul_combiner
   end
 
   assign o_valid = valid_r[COMB_LAT-1];
-  assign o_y = y_r;
-  assign o_user = user_r[COMB_LAT-1];
+  assign o_user  = user_r[COMB_LAT-1];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  if (COMB_LAT != CHAIN_LAT + 2) begin : g_latency_check
-    $error("gfh_ul_combiner: COMB_LAT %0d does not match the chain", COMB_LAT);
-  end
-
   logic half_seen_r;  // first beat taken, second due
 
   always_ff @(posedge i_clk) begin
