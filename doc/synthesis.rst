@@ -156,18 +156,22 @@ the first with the reference pin, confirm this (next section).
 Results
 -------
 
-The figures below are from ``make synth`` on the RTL of commit f0e1d72. Each run was made on the
-commit given here, and the files of its unit did not change between that commit and commit f0e1d72.
+The figures below are from ``make synth`` on the RTL of commit f0e1d72, and those of the beamformer
+and combiner on commit ad821d5. Each other run was made on the commit given here, and the files of
+its unit did not change between that commit and commit f0e1d72.
 The package ``gfh_pkg`` gained two types after commit 509e1d6 (the capture configuration and the MTU
 bit of a queued UL section), which only the UL capture, the transmit scheduler and the top level use.
 
 - Both section tables and ``gfh_playout`` are from commit f0e1d72. With ``gfh_ul_capture`` and
   ``gfh_tx_sched``, from commit d869d16, the five took 38 min beside two layout runs and a CI run,
   the last two side by side on two jobs and the other three one after another on one.
+- ``gfh_dl_beamformer`` and ``gfh_ul_combiner`` are from commit ad821d5, which builds each of them
+  from four chain modules ("Beamforming units"). The two took 18 min side by side on two jobs beside
+  two layout runs and test builds.
 - ``gfh_time_base``, ``gfh_csr``, ``gfh_ingress``, ``gfh_bfp_decomp``, ``gfh_dl_jb``, both weight
-  stores, ``gfh_dl_beamformer``, ``gfh_ul_combiner`` and ``gfh_egress`` are from commit 509e1d6. The
-  ten took 118 min one after another on one job beside two layout runs and test builds. Each gave
-  the same cells and slacks as its earlier run on commit 55fd50c, 97098bb or ed0ae18.
+  stores and ``gfh_egress`` are from commit 509e1d6, where the beamformer and combiner were also
+  run. The ten took 118 min one after another on one job beside two layout runs and test builds.
+  Each gave the same cells and slacks as its earlier run on commit 55fd50c, 97098bb or ed0ae18.
 
 On commit 97098bb we synthesized nine units again: the time base, ingress, jitter buffer, both weight
 stores, play-out, uplink capture, transmit scheduler and egress. Eight of
@@ -266,17 +270,17 @@ included, before the fan-out buffers.
      - 24.5
      - 0
    * - ``gfh_dl_beamformer``
-     - 114,431
+     - 112,532
      - 0
-     - 510.0
+     - 510.1
      -
      - 0
      - 23.7
      - 0
    * - ``gfh_ul_combiner``
-     - 116,214
+     - 114,977
      - 0
-     - 552.0
+     - 608.3
      -
      - 0
      - 23.7
@@ -314,15 +318,18 @@ included, before the fan-out buffers.
      - 22.1 (MAC 36.7)
      - 0
 
-The 15 runs add up to 1,012,081 cells, one run for every unit instance of the top level.
+The 15 runs add up to 1,008,945 cells, one run for every unit instance of the top level.
 
 Since commit 2aa9eb2, ``gfh_cmac`` builds its multiplies from radix-4 Booth partial products and a
 carry-save tree, and both units meet setup. On commit ab65dc8, where each multiply was split into two
 16 × 8 partial multiplies, they failed by 49.3 ps and 24.4 ps, inside the partial multiply of one
 cell, with 127,328 and 131,591 cells. The worst paths of the cell are now the stage-2 add of sum and
 carry into ``prod_r``. Stage 1, from the operand registers through the partial products and the
-compressor tree to ``partial_sum_r`` and ``partial_carry_r``, has 725.9 ps to spare in the
-beamformer and 724.2 ps in the combiner.
+compressor tree to ``partial_sum_r`` and ``partial_carry_r``, has 718.0 ps to spare in the
+beamformer and 737.8 ps in the combiner. We timed stage 1 with a report of its endpoints alone on the
+netlists of the two runs, because it is not among their three worst paths. Both units are built from
+four chains that each keep their own sample skew, and synthesis merges the equal sample registers of
+the chains, so a stage-1 path can start in one chain and end in another.
 
 .. list-table::
    :header-rows: 1
@@ -332,21 +339,21 @@ beamformer and 724.2 ps in the combiner.
      - End point
      - Slack (ps)
    * - ``gfh_dl_beamformer``
-     - ``g_stage[0].g_lane[0].u_cmac.partial_carry_r[1][1]``
-     - ``g_stage[0].g_lane[0].u_cmac.prod_r[1][31]``
-     - 510.0
+     - ``g_lane[0].u_chain.g_stage[1].u_cmac.partial_sum_r[1][2]``
+     - ``g_lane[0].u_chain.g_stage[1].u_cmac.prod_r[1][30]``
+     - 510.1
    * - ``gfh_dl_beamformer``
-     - ``g_stage[1].g_lane[3].u_cmac.a_r[1]``
-     - ``g_stage[1].g_lane[0].u_cmac.partial_sum_r[2][4]``
-     - 725.9
+     - ``g_lane[1].u_chain.g_stage[3].u_cmac.a_r[27]``
+     - ``g_lane[0].u_chain.g_stage[3].u_cmac.partial_carry_r[1][23]``
+     - 718.0
    * - ``gfh_ul_combiner``
-     - ``g_stage[3].g_layer[3].u_cmac.partial_sum_r[1][5]``
-     - ``g_stage[3].g_layer[3].u_cmac.prod_r[1][31]``
-     - 552.0
+     - ``g_layer[3].u_chain.g_stage[2].u_cmac.partial_sum_r[2][2]``
+     - ``g_layer[3].u_chain.g_stage[2].u_cmac.prod_r[2][31]``
+     - 608.3
    * - ``gfh_ul_combiner``
-     - ``g_stage[3].g_layer[3].u_cmac.a_r[1]``
-     - ``g_stage[3].g_layer[0].u_cmac.partial_sum_r[2][4]``
-     - 724.2
+     - ``g_layer[3].u_chain.g_stage[0].u_cmac.a_r[29]``
+     - ``g_layer[2].u_chain.g_stage[0].u_cmac.partial_carry_r[1][23]``
+     - 737.8
 
 The section tables take their worst path from ``i_cons_slot`` through ``car_cfg_for_slot`` into the
 stream size registers (``next_prb_r`` or ``cons_prb_r``), not through a pop decision. The worst path

@@ -8,6 +8,13 @@ FFT Project" (Boriakoff and Chen, section 3.3). Only its dataflow is kept. Sampl
 16-bit two's complement (Q1.15), products are exact, and the partial sum C is carried at 36 bits
 (``ACC_W``) from cell to cell. Both chains round once, at the end.
 
+Each unit is built from four identical chain modules, ``gfh_bf_chain`` in the beamformer and
+``gfh_comb_chain`` in the combiner. A chain holds its four cells, the sample and weight skew that
+they need, and everything up to its registered output. It registers every input in its first stage.
+The unit around the chains keeps only the valid, first-beat and sideband pipelines and the wiring,
+so no flop of the unit sits between a port and a chain. Layout takes each chain as a part and the
+rest of the unit as a small glue run ("Layout").
+
 Each direction also has a ``gfh_weight_store`` holding the beam weights with an active and a shadow
 copy of every row.
 
@@ -53,9 +60,9 @@ the nine rows to two in four levels. Sum and carry are kept at 32 bits and their
 exact because every product fits in 32 bits.
 
 Stage 1 is written out as gates, with no ``*``, because the flow maps a multiply operator as an adder
-array that took 1.45 to 1.5 ns on its own. Synthesis merges the sample registers of the four cells of
-a chain stage into one, and the buffer tree that it then needs still leaves stage 1 well within the
-period.
+array that took 1.45 to 1.5 ns on its own. Every chain keeps its own copy of the sample skew, so in a
+run of the whole unit synthesis merges the equal sample registers of the four chains. The buffer tree
+that it then needs still leaves stage 1 well within the period.
 
 36 bits hold eight full-scale products (two beats of four lanes) plus the rounding bias, and no
 partial sum can wrap. An elaboration check enforces this against ``ACC_W``.
@@ -67,6 +74,22 @@ Downlink beamformer
 radio beat. Stage l multiplies layer l's sample, broadcast to its four cells, by the layer's weights for
 the four antennas of the beat, and adds the partial sums of stage l − 1. The caller presents all four
 layers aligned in one cycle, and layer l is delayed l cycles inside the unit.
+
+The cells of one antenna lane form a chain, ``gfh_bf_chain``, with the lane's weight skew, its own
+copy of the sample skew and the output stage. Chain k takes ``i_w[l][k]`` of the four layers. It has
+no valid or reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``gfh_bf_chain``
+     - Meaning
+   * - ``i_x[l]``
+     - sample of layer l, as ``i_x`` of the unit
+   * - ``i_w[l]``
+     - weight of layer l for the chain's lane
+   * - ``o_y``
+     - output RE of the lane, registered, ``BF_LAT`` cycles after the inputs
 
 Stage 0 starts from the rounding bias 2^14 in place of a zero partial sum. The output stage then only
 takes bits [30:15] of the sum and saturates when bits [35:30] are not all equal:
@@ -98,6 +121,26 @@ Uplink combiner
 ``gfh_ul_combiner`` arranges the same cells the other way: four stages over the four antennas of a beat,
 each with one cell per layer. Stage k takes antenna lane k, broadcast to its four cells, with the
 weights ``i_w[k][l]`` of that antenna for each layer.
+
+The cells of one layer form a chain, ``gfh_comb_chain``, with the layer's weight skew, its own copy
+of the sample skew, the beat-pair sum and the output stage. Chain l takes ``i_w[k][l]`` of the four
+antenna lanes. The first-beat flag selects the bias and loads the held sum, so the chain takes
+``i_valid`` and ``i_first`` beside its operands and pipes the flag itself, with a reset. The unit keeps
+its own copy of the flag for ``o_valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``gfh_comb_chain``
+     - Meaning
+   * - ``i_valid``, ``i_first``
+     - as the ports of the unit
+   * - ``i_x[k]``
+     - sample of antenna lane k, as ``i_x`` of the unit
+   * - ``i_w[k]``
+     - weight of lane k for the chain's layer
+   * - ``o_y``
+     - output RE of the layer, registered, ``COMB_LAT`` cycles after the second beat
 
 A subcarrier arrives as two beats, antennas 0 to 3 with ``i_first`` set and then antennas 4 to 7 on the
 next valid beat, with any number of idle cycles between them. The chain output of the first beat is
@@ -208,5 +251,5 @@ The top-level tests ``dl_beam_partial``, ``dl_beam_after_reset``, ``dl_beam_unco
 check its copy and commit rules through the ports, and ``dl_commit_race`` and ``ul_commit_race`` check
 a commit completing at every cycle from 3 before to 3 after the boundary.
 
-``make synth`` times both chains at the slow corner, and both meet setup. The worst path of each is the
+``make synth`` times both units at the slow corner, and both meet setup. The worst path of each is the
 32-bit add of stage 2, with more than 500 ps to spare. The figures are in "Synthesis and timing".
