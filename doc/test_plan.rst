@@ -1193,7 +1193,7 @@ with ``JOBS=3`` gave the same outcomes in 28.5 minutes and 44.6 minutes of CPU t
      - ``ul_small_stall``
      - killed
    * - M16
-     - ``bf/gfh_dl_beamformer.sv``
+     - ``bf/gfh_bf_chain.sv``
      - data
      - ``bf``
      - killed
