@@ -717,8 +717,9 @@ carrier's width for that slot. The block holds two symbols, so uplink symbol n's
 before symbol n + 2 is captured, which the transmit window limit in "Gascoyne-FH registers" ensures.
 
 Capture takes the PRB count, layers and width of carrier c for n's slot once per carrier-symbol, in
-the cycle after the first beat of its packet is presented on radio RX. A ``CAR_CFG`` write whose
-``PREADY`` cycle is that beat's cycle or earlier therefore applies to (c, n), and a later one does not.
+the cycle after the first beat of its packet is presented on radio RX, together with the MTU and
+``vlan_en`` (see "Packets"). A ``CAR_CFG`` write whose ``PREADY`` cycle is that beat's cycle or earlier
+therefore applies to (c, n), and a later one does not.
 PRBs at or past that PRB count are not captured, and layers at or above those layers are not
 compressed.
 
@@ -726,7 +727,7 @@ Packets
 ~~~~~~~
 
 When the capture of carrier-symbol (c, n) starts, the accepted UL sections of every layer of c for n
-become packets, with the PRB count, layers, width and MTU that capture took for (c, n). A
+become packets, with the PRB count, layers, width, MTU and ``vlan_en`` that capture took for (c, n). A
 carrier-symbol that is not captured, for example because its carrier is disabled for the slot, makes
 no packets, and its sections are not counted. A section is sent as packets of at most k PRBs, where k
 depends on the MTU and the width:
@@ -767,17 +768,22 @@ depends on the MTU and the width:
 
 k is the largest count for which 16 + k × PRB bytes fits in the MTU.
 
-Capture takes the MTU in the same cycle as the PRB count, layers and width (see "Capture and
-combining"). An ``ETH_MTU`` value takes effect with the ``ETH_SA_HI`` write that commits its group,
-and it applies to the carrier-symbols whose first radio RX beat is presented in that write's
-``PREADY`` cycle or later. Packets already made keep the split of their own MTU while they wait for
-their PRBs, for tokens or in the egress store, so frames cut for 9,000 bytes can still leave after
-the MTU has become 1,500. Note that a waiting packet whose frame is larger than a ``SHAPER_BUCKET``
-written since is never covered by tokens, so it is dropped as late.
+Capture takes the MTU and ``vlan_en`` in the same cycle as the PRB count, layers and width (see
+"Capture and combining"). An ``ETH_MTU`` or ``ETH_TYPE`` value takes effect with the ``ETH_SA_HI``
+write that commits its group, and it applies to the carrier-symbols whose first radio RX beat is
+presented in that write's ``PREADY`` cycle or later. Packets already made keep their own MTU and tag
+setting while they wait for their PRBs, for tokens or in the egress store, so frames cut for 9,000
+bytes can still leave after the MTU has become 1,500, and a frame made untagged stays untagged after
+``vlan_en`` has been set.
 
 A packet of section S with p PRBs is a UL U-plane message: stream of the layer, frame, subframe, slot
 and start symbol of n, symbol count 1, S's section ID, its first PRB and p, the width, beam ID 0, and
-the p compressed PRBs. The frame is L = 14 + 4 (if tagged) + 16 + p × PRB bytes, padded to 60.
+the p compressed PRBs. The frame is L = 14 + 4 (if tagged) + 16 + p × PRB bytes, padded to 60, where
+the packet is tagged when the ``vlan_en`` of its carrier-symbol is set. The shaper, both window checks
+and the frame use this one length, and the frame carries the 802.1Q tag exactly when the packet is
+tagged. The tag's TCI, the Ethertype and the addresses are those in force when egress starts to build
+the frame, which is after its grant and before its release. A frame never mixes fields of two
+settings.
 
 Each UL stream queues at most 128 sections. A section that finds its stream's queue full is dropped
 whole and counted once in that stream's ``TX_DROP_GRANT``.
@@ -802,6 +808,15 @@ the MAC, now + cycles(L + 24) + guard, and drops a late frame whole, counted in 
 dropped packet takes no sequence ID. No packet leaves after its deadline as long as the MAC keeps the
 within-frame stall bound.
 
+At the same point, where the packet is at the head of the deadline order among those whose PRBs have
+been captured, a packet whose frame rounded up to whole beats, 8 × ceil(L / 8) bytes, is larger than
+the bucket_bytes in force is dropped at once, without waiting for tokens, because tokens never cover
+it. It is counted once in the stream's ``TX_DROP_GRANT``, sets ``IRQ_STATUS.TX_DROP`` and takes no
+sequence ID, like a packet dropped late at grant, and the packets behind it go on. The configuration
+check refuses a bucket below the largest frame of the configuration, rounded in the same way (reason
+``BUCKET`` in "Gascoyne-FH registers"), so only a packet made before a change of ``ETH_MTU``,
+``vlan_en``, ``CAR_CFG`` or ``SHAPER_BUCKET`` can be dropped in this way.
+
 Sequence IDs of UL U-plane messages are consecutive per stream modulo 256, starting at 0 after a
 MAC-domain reset, because an ID is taken only by a frame that completes at the MAC without the error
 flag.
@@ -812,8 +827,9 @@ Shaper
 A token bucket limits the egress. Tokens accrue every core cycle at floor(rate_mbps × 10,240 / 3) ×
 2^−24 bytes up to the bucket size and are spent as beats leave the MAC port, 8 bytes per beat. A packet
 of L bytes is sent only if the tokens minus the bytes in flight, rounded up to whole beats, cover ceil(L
-/ 8) × 8 bytes. For every interval of length t, the bytes that leave the MAC TX port (``tkeep`` bytes)
-are at most rate × t + bucket.
+/ 8) × 8 bytes. A packet that needs more than the bucket size is dropped as given under "Packets".
+For every interval of length t, the bytes that leave the MAC TX port (``tkeep`` bytes) are at most
+rate × t + bucket.
 
 Beam weights
 ------------
@@ -902,9 +918,21 @@ On a time step every unit finishes the symbol it is playing or capturing.
   whole and counted once in ``TX_DROP_GRANT``, or counted in ``TX_DROP_GRANT``, ``TX_DROP_RELEASE`` or
   ``STEP_DISCARD`` for each packet not sent. All of them are counted in
   every ``STEP_DISCARD`` read whose access phase begins in cycle N + 1,500 or later.
-- A UL frame that the egress store released toward the MAC before the step is sent whole. Frames
-  still in the store are released by the check of "Packets" in the stepped time, so after a forward
-  step past their deadline they are dropped and counted in ``TX_DROP_RELEASE``.
+- The release check of the egress store uses "now" of two cycles before the release, so a UL frame
+  released toward the MAC in cycle N + 1 or earlier is released before the step. It is sent whole,
+  and its deadline is judged in the time before the step, so it leaves before its window closes in
+  the time in which it was released.
+- A UL frame not yet released by then, in the egress store or granted and on its way into it, is
+  released by the check of "Packets" in the stepped time, so after a forward step past its deadline
+  it is dropped whole and counted in ``TX_DROP_RELEASE``. It takes no sequence ID.
+- The release is not seen at the ports. It is bounded through the first beat of the frame on MAC TX,
+  with R = 430 core cycles and times at the MAC port counted in core cycles. A frame whose first beat
+  is presented before cycle N was released before the step, and a frame whose first beat is presented
+  in cycle N + R or later was released after it. A frame whose first beat comes in [N, N + R) may be
+  either, and the testbench must accept both judgements. R covers the two cycles of the check and the
+  frame in front, at most 13 beats with its in-frame stall allowance of 256 MAC cycles, 269 MAC cycles
+  or 424 core cycles, inside which the path from the store to the port runs.
+- Sequence IDs of UL U-plane messages stay consecutive per stream through a step.
 - A pending beam commit whose target was passed applies at the next boundary with the late flag.
 
 Play-out across a step
@@ -999,6 +1027,20 @@ Where requests meet
        after the cycle in which the first beat of a UL carrier-symbol's radio RX packet is presented
      - before or in: the carrier-symbol's sections are split at the new MTU; after: at the previous
        one. Packets already made are never split again (see "Packets")
+   * - ``vlan_en`` change (the ``ETH_SA_HI`` write that commits it) completing before, in, or after
+       the cycle in which the first beat of a UL carrier-symbol's radio RX packet is presented
+     - before or in: the carrier-symbol's packets take the new setting for their length, pacing,
+       window checks and tag; after: the previous one (see "Packets")
+   * - ``SHAPER_BUCKET`` write below the rounded frame of a packet that waits in the transmit
+       scheduler
+     - the packet is dropped when it reaches the head of the deadline order, counted in
+       ``TX_DROP_GRANT`` with ``IRQ_STATUS.TX_DROP``, and the packets behind it go on
+   * - Forward time step against a UL frame in the egress store or at its release, with N the first
+       cycle of the stepped time
+     - released in cycle N + 1 or earlier: sent whole and judged in the time before the step;
+       later: judged in the stepped time and dropped whole if late. A first beat on MAC TX before N
+       shows the first case, one in N + 430 or later the second, and one between either (see "Time
+       steps")
    * - ``CAR_CFG`` write to a carrier whose previous change has not yet taken effect
      - ``PSLVERR`` in the normal wait states, nothing changes but ``STATUS.REASON`` (14) and
        ``IRQ_STATUS.CAR_PENDING``

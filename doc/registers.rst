@@ -318,7 +318,7 @@ Ethernet words
    * - ``ETH_TYPE``
      - 31
      - vlan_en
-     - send one 802.1Q tag
+     - send one 802.1Q tag in the UL frames of the carrier-symbols captured from the commit on
    * - ``ETH_MTU``
      - 15:0
      - mtu
@@ -353,6 +353,8 @@ n_c is not 0. L_c is its layers and w_c its mant. v is vlan_en and J is 1 when m
 - Slot load in bytes: load = sum over enabled c of L_c × (14 × (n_c × pb(w_c) + F_c × H) + 84), where
   84 is one minimum-size C-plane frame per layer and slot.
 - Largest frame: frame_max = max(60, over enabled c of 30 + 4v + k(J, w_c) × pb(w_c)).
+- Smallest bucket: bucket_min = 8 × ceil(frame_max / 8), the largest frame in whole beats, because
+  the shaper spends tokens by the beat.
 - Window cycles: open_dl, close_dl, playout, open_ul, close_ul, txwin and guard.
 
 When several rules fail, the lowest code is reported.
@@ -392,7 +394,7 @@ When several rules fail, the lowest code is reported.
      - txwin + guard > 39,744, which is 2 × 21,920 − 4,096
    * - 9
      - ``BUCKET``
-     - bucket_bytes < frame_max
+     - bucket_bytes < bucket_min
    * - 10
      - ``RATE_LOW``
      - rate_mbps × 125 < 2 × load (the shaper carries 62.5 bytes per Mb/s in a slot)
@@ -414,6 +416,11 @@ Uplink packets carry the carrier's width like downlink ones, so the UL slot load
 and value as the DL load. The block therefore has no separate uplink load check, and code 4 is
 not used. A rate_mbps above 65,535 is treated as 65,535, which fails ``RATE_HIGH`` as any value above
 25,000 does.
+
+A bucket of bucket_min or more covers every frame made under the configuration it is checked with. A
+packet made before a change of ``ETH_MTU``, ``vlan_en``, ``CAR_CFG`` or ``SHAPER_BUCKET`` can still
+need more, and is then dropped at grant and counted in ``TX_DROP_GRANT`` (see the interface
+specification, section "Packets").
 
 The 4,915 cycles of ``DL_LATENCY`` are the drain of a full 16 KB ingress store at 8 bytes per cycle
 (2,048) and the section-table writes of a full stream queue (2,867).
@@ -439,9 +446,12 @@ As an example, the bring-up writes ``CAR_CFG0`` = 273 PRB, 4 layers, ant 8, mant
    * - rate_mbps × 125 against 2 × load
      - 2,500,000 against 893,088
      - 2,500,000 against 1,786,176
-   * - bucket_bytes against frame_max
-     - 18,000 against 1,514
-     - 18,000 against 1,514
+   * - frame_max and bucket_min
+     - 1,514 and 1,520
+     - 1,514 and 1,520
+   * - bucket_bytes against bucket_min
+     - 18,000 against 1,520
+     - 18,000 against 1,520
 
 Carrier changes
 ~~~~~~~~~~~~~~~
@@ -550,7 +560,8 @@ to 0. ``o_irq`` is high one cycle after a bit is set in both registers.
      - an ingress frame is dropped because the store is full or the MAC marked it bad
    * - 8
      - ``TX_DROP``
-     - an uplink packet is dropped by the transmit window check
+     - an event counted in ``TX_DROP_GRANT``, or a frame dropped by the window check at release
+       (see "Counters")
    * - 9
      - ``SECT_REJECT``
      - a C-plane section is rejected
@@ -655,3 +666,19 @@ counted after the clear. Indices without a source read 0. Stream s is carrier ×
    * - 96 + 4 s + 0 to 3
      - ``MALFORMED``, ``SEQ_GAP_C``, ``TX_DROP_GRANT``, ``TX_DROP_RELEASE``
      - per UL stream s
+
+The two transmit drop counters of a UL stream count these events, each once. Only the last case of
+``TX_DROP_RELEASE`` leaves ``IRQ_STATUS.TX_DROP`` alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - ``TX_DROP_GRANT``
+     - packets dropped by the transmit window check at grant, packets dropped at grant because their
+       frame in whole beats is larger than bucket_bytes, and sections dropped whole because their
+       queue was full or they do not fit the configuration that capture took
+   * - ``TX_DROP_RELEASE``
+     - frames dropped by the window check at release, and frames ended after a first beat that
+       waited too long at the MAC port
