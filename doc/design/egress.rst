@@ -49,16 +49,16 @@ Interfaces
 Building a frame
 ----------------
 
-A grant is taken into a register, where its store words (ceil(L / 16)) and its payload bytes (PRB
-count × PRB bytes) are computed. It moves on when the descriptor queue (2 entries) has room and the
+A grant is taken into a register, where its store words (ceil(L / 16)) are computed. It moves on when the descriptor queue (2 entries) has room and the
 store can reserve its words and one of the 16 frame slots. The symbol split starts at the same time
 and takes 6 cycles: four radix-4 subtract-compare stages give the frame number, a fifth counts groups
 of four slots and the sixth the slot, which leaves the symbol as the remainder.
 
-The tag is decided from the granted length rather than from ``vlan_en`` alone. The scheduler sizes
-the frame with the setting it sees, and around a change of ``ETH_CFG`` that can differ from the one
-egress sees a few cycles later. The frame is tagged when L − payload is 34. When the payload is
-25 bytes or less, both forms pad to 60 and the current ``vlan_en`` decides.
+The tag setting comes with the grant. Capture took it with the MTU for the packet's carrier-symbol,
+and the scheduler sized, paced and checked the packet with it, so the frame always has the granted
+length. The current ``vlan_en`` is not used here. ``a_grant_length`` checks the granted length
+against the frame built with the grant's setting, and ``a_header_tag`` checks the TPID in a tagged
+header.
 
 The sequencer issues one token per cycle, each carrying up to 8 bytes in frame order:
 
@@ -235,6 +235,16 @@ about 11 core cycles of release latency. The 24-byte overhead in the projection 
 2 beats. That is 640 MAC cycles (1,638 ns) of stalls and about 1,680 ns in all, so the guard must be
 at least 1,700 ns, and the reset value of 2,000 ns is enough. ``ul_mac_stall`` checks that no frame
 leaves late under backpressure inside frames and 50 us stalls between frames.
+
+The same bound gives R of the interface specification, the time from a release to the first beat
+of that frame on the port, for a frame released around a time step. The release check in cycle t
+uses now of cycle t − 2, so a release in cycle N + 1 or earlier is judged in the time before the
+step. Ahead of the new frame are at most 13 beats of the frame in front, which may stall for its
+remaining 256 MAC cycles, 269 MAC cycles or 424 core cycles in all. The store-to-port path of about
+16 core cycles (up to 3 cycles of reads lost to builder writes, then the FIFO pointer synchronizer)
+runs inside that. A first beat in cycle N + 426 or later therefore belongs to a frame judged in the
+stepped time, and the specification gives R = 430 to leave room for sampling MAC edges in core
+cycles.
 
 Without the release condition on the previous first beat, a frame of 12 beats or less could be queued
 whole in the FIFO together with the tail of the frame before it, and the guard would have to cover that

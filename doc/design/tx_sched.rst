@@ -15,7 +15,7 @@ after its deadline, or grants it when the token bucket and the egress store allo
    * - ``gfh_tx_copy``
      - capture start queue (4 events), symbol decode and deadline, list reads, packets per section
    * - ``gfh_tx_queue``
-     - one stream: descriptor RAM (``gfh_ram_1r1w``, 128 × 84 bits), head register, packet
+     - one stream: descriptor RAM (``gfh_ram_1r1w``, 128 × 85 bits), head register, packet
        preparation, readiness and deadline key
    * - ``gfh_edf_min``
      - three-level minimum tree over the 8 heads
@@ -27,19 +27,21 @@ after its deadline, or grants it when the token bucket and the egress store allo
 Descriptors
 -----------
 
-A descriptor (``ul_desc_t``) holds the symbol index, section ID, start PRB, PRB count, width, MTU
-and deadline. Within a stream the descriptors of one symbol arrive in list order and symbols arrive
+A descriptor (``ul_desc_t``) holds the symbol index, section ID, start PRB, PRB count, width, MTU,
+tag setting and deadline. Within a stream the descriptors of one symbol arrive in list order and symbols arrive
 in capture order, so each queue is already in deadline order.
 
 On a capture start (c, n) the copier decodes n without a divider. slot = (n × 74,899) >> 20 is exact
 over the whole period, the symbol is n − 14 × slot, and the deadline is slot × 307,200 + the end of
 the symbol in its slot + txwin, reduced modulo P once. This takes 6 cycles. The PRB count, layers,
-width and MTU come with the capture start (``i_cap_start_cfg``) and are kept in its queue entry. The
+width, MTU and tag setting come with the capture start (``i_cap_start_cfg``) and are kept in its queue entry. The
 copier never reads the carrier registers, because a ``CAR_CFG`` write after a backward time step can
 change n's slot while the capture start waits, and the packets must match the PRBs that capture
-wrote. Neither the copier nor the queues read ``ETH_MTU`` either. A section is counted and cut at the
-MTU of its capture start, so a change of the MTU never splits a queued section again, and the packet
-count that a flush adds to ``C_STEP_DISCARD`` stays exact.
+wrote. Neither the copier nor the queues read ``ETH_MTU`` or ``vlan_en`` either. A section is counted
+and cut at the MTU of its capture start, so a change of the MTU never splits a queued section again,
+and the packet count that a flush adds to ``C_STEP_DISCARD`` stays exact. Its packets are sized with
+the tag setting of the capture start, which travels on in the grant to the frame builder, so the
+length that is paced and checked is the length of the frame that is built.
 
 For each of the 4 layers the copier reads list entry 0, which also returns the count, and then the
 rest of the list back to back. A layer with c entries takes c + 4 cycles, so a capture start takes at
@@ -65,7 +67,8 @@ Packets and readiness
 A queue keeps its head in the RAM until the head's last packet is gone. The head register holds the
 next packet's start PRB and the PRBs left. Free-running stages after the head compute, in 4 cycles:
 k = ``prbs_per_packet(jumbo, width)`` from the head descriptor, the packet size min(k, left), its
-last PRB, L = 30 (34 tagged) + size × ``prb_bytes(width)`` padded to 60, and ceil(L / 8). A head
+last PRB, L = 30 (34 for a tagged descriptor) + size × ``prb_bytes(width)`` padded to 60, and
+ceil(L / 8). A head
 counts as prepared 4 cycles after it last changed. ``a_packet_mtu`` checks every packet that leaves
 the head against k of its own descriptor, and ``a_packet_count`` checks that the packets the copier
 counted run out exactly when the queue empties.
@@ -98,15 +101,22 @@ Grant pipeline
      - cycles = ceil(bytes × 0.196608) as four partial products of bytes with floor(0.196608 × 2^32),
        two adds, and a final add of 2^32 − 1 before the shift
    * - 6
-     - late = cycles > slack, room = available bytes ≥ 8 × ceil(L / 8) and store free ≥ L, head
-       unchanged
+     - late = cycles > slack, oversize = 8 × ceil(L / 8) > bucket, room = available bytes ≥ 8 ×
+       ceil(L / 8) and store free ≥ L, head unchanged
    * - decision
-     - late: drop. Otherwise room, an empty grant register and no hold-off: grant.
+     - late or oversize: drop. Otherwise room, an empty grant register and no hold-off: grant.
 
 The key was sampled 11 cycles before the decision, so the slack equals time_diff(deadline, now) −
 guard in the decision cycle. An assertion checks this against the time base. The constant
 0.196608 × 2^32 is rounded down and the product rounded up, which gives the exact ceiling for every
 byte count below 2^17.
+
+An oversize packet is one that tokens can never cover, because the bucket was lowered below its
+frame, or the MTU or tag setting changed, after it was made. It is dropped as soon as it is the
+candidate, since waiting would hold the head of the order until the packet is late and stall every
+stream behind it. The compare is registered in stage 6 from the bucket setting of that cycle, so
+the decision only ORs one more flag into the drop, and the token loop is untouched.
+``a_grant_fits_bucket`` and ``a_oversize_dropped`` check both sides.
 
 The head check of stage 6 is a cycle old. A decision in the previous cycle on the same stream, and a
 flush in this or the previous cycle, therefore void the candidate. A voided or waiting candidate is
@@ -164,7 +174,8 @@ capture start as fast as any other, so the last one is read by cycle N + 1,400.
    * - Counter or flag
      - Event
    * - ``CU_TX_DROP_GRANT`` of the stream
-     - a packet dropped at the decision, or a section refused by a full queue or unfit for its capture
+     - a packet dropped at the decision (late or oversize), or a section refused by a full queue or
+       unfit for its capture
    * - ``C_STEP_DISCARD``
      - packets dropped by a flush
    * - ``IRQ_TX_DROP``

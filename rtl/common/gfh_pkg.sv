@@ -293,6 +293,7 @@ package gfh_pkg;
   typedef struct packed {
     car_cfg_t car;
     logic jumbo;  // 9,000-byte MTU
+    logic vlan;  // 802.1Q tag on its frames
   } cap_cfg_t;
 
   // INTER-UNIT RECORDS
@@ -344,6 +345,7 @@ package gfh_pkg;
     logic [WIDTH_W-1:0] width;
     time_t deadline;  // last byte must leave the MAC port by then
     logic [FRAME_LEN_W-1:0] length;  // frame bytes without FCS
+    logic vlan;  // tagged, as captured
   } ul_grant_t;
 
   // UL section of one symbol, queued per stream in the transmit scheduler
@@ -354,6 +356,7 @@ package gfh_pkg;
     logic [NPRB_W-1:0] num_prb;
     logic [WIDTH_W-1:0] width;
     logic jumbo;  // MTU its packets are cut for
+    logic vlan;  // tag setting its frames are built with
     time_t deadline;
   } ul_desc_t;
 

@@ -208,6 +208,8 @@ module gfh_csr_validate
         if (bucket_need_r < BYTES_W'(BUCKET_MIN)) bucket_need_r <= BYTES_W'(BUCKET_MIN);
       end
       V_LAYER: begin
+        // The shaper spends whole beats, so the bucket must hold the largest frame rounded up
+        bucket_need_r <= (bucket_need_r + BYTES_W'(7)) & ~BYTES_W'(7);
         for (int c = 0; c < NCARRIER; c++) begin
           if (i_car[c].prb == '0) carrier_load_r[c] <= '0;
           else begin

@@ -10,7 +10,6 @@ module gfh_egr_builder
     input logic [47:0] i_dst_mac,
     input logic [47:0] i_src_mac,
     input logic [15:0] i_ethertype,
-    input logic        i_vlan_en,
     input logic [15:0] i_vlan_tci,
 
     // GRANTS
@@ -91,7 +90,6 @@ module gfh_egr_builder
   logic                        grant_valid_r;
   ul_grant_t                   grant_r;
   logic      [STORE_CNT_W-1:0] grant_words_r;
-  logic      [FRAME_LEN_W-1:0] grant_payload_r;  // PRB bytes of the frame
   logic                        grant_take;
   logic                        desc_room;
   logic                        move;
@@ -115,21 +113,8 @@ module gfh_egr_builder
       grant_r <= i_grant;
       grant_words_r <= STORE_CNT_W'(((FRAME_LEN_W + 1)'(i_grant.length) +
           (FRAME_LEN_W + 1)'(STORE_WORD_BYTES - 1)) >> FILL_W);
-      grant_payload_r <= FRAME_LEN_W'(i_grant.num_prb * prb_bytes(i_grant.width));
     end
   end
-
-  // TAG DECISION
-  // The scheduler sized the frame with the tag setting it saw, which can differ from the current
-  // one around a change, so the tag goes in when the granted length has room for it. A payload
-  // short enough to pad to 60 bytes either way takes the current setting.
-  logic [FRAME_LEN_W-1:0] hdr_room;
-  logic                   short_payload;
-  logic                   grant_vlan;
-
-  assign hdr_room         = grant_r.length - grant_payload_r;
-  assign short_payload    = grant_payload_r <= FRAME_LEN_W'(MIN_FRAME_BYTES - HDR_TAGGED);
-  assign grant_vlan       = short_payload ? i_vlan_en : (hdr_room == FRAME_LEN_W'(HDR_TAGGED));
 
   // STORE RESERVATION
   // The frame takes its store words and its queue slot when it enters the descriptor queue.
@@ -138,7 +123,7 @@ module gfh_egr_builder
   assign o_alloc_length   = grant_r.length;
   assign o_alloc_deadline = grant_r.deadline;
   assign o_alloc_stream   = grant_r.stream;
-  assign o_alloc_vlan     = grant_vlan;
+  assign o_alloc_vlan     = grant_r.vlan;
   assign move             = o_alloc_valid && i_alloc_ready;
 
   // DESCRIPTOR QUEUE
@@ -201,7 +186,7 @@ module gfh_egr_builder
           start_prb: grant_r.start_prb,
           num_prb: grant_r.num_prb,
           width: grant_r.width,
-          vlan: grant_vlan
+          vlan: grant_r.vlan
       };
     end
     if (split_valid) position_r[split_tag] <= split_pos;
@@ -451,11 +436,33 @@ module gfh_egr_builder
       (i_grant.width <= WIDTH_W'(WIDTH_MAX)) && (i_grant.length >= FRAME_LEN_W'(MIN_FRAME_BYTES)))
   else $error("gfh_egr_builder: grant out of range");
 
+  // The granted length is the frame built with the grant's own tag setting
+  logic [FRAME_LEN_W-1:0] built_payload;
+  logic [FRAME_LEN_W-1:0] built_raw;
+  logic [FRAME_LEN_W-1:0] built_length;
+
+  assign built_payload = FRAME_LEN_W'(grant_r.num_prb) * FRAME_LEN_W'(prb_bytes(grant_r.width));
+  assign built_raw = built_payload + (grant_r.vlan ? FRAME_LEN_W'(HDR_TAGGED) :
+      FRAME_LEN_W'(HDR_PLAIN));
+  assign built_length = (built_raw < FRAME_LEN_W'(MIN_FRAME_BYTES)) ?
+      FRAME_LEN_W'(MIN_FRAME_BYTES) : built_raw;
+
   a_grant_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) move |-> grant_r.length == built_length)
+  else
+    $error(
+        "gfh_egr_builder: granted length %0d, built %0d with tag %0b",
+        grant_r.length,
+        built_length,
+        grant_r.vlan
+    );
+
+  // Header tokens follow the tag setting of the frame at the head
+  a_header_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    move |-> (hdr_room == FRAME_LEN_W'(HDR_PLAIN)) || (hdr_room == FRAME_LEN_W'(HDR_TAGGED)) ||
-      ((grant_r.length == FRAME_LEN_W'(MIN_FRAME_BYTES)) && (hdr_room >= FRAME_LEN_W'(HDR_PLAIN))))
-  else $error("gfh_egr_builder: granted length %0d fits neither header", grant_r.length);
+    issue && (phase_r == PH_HEADER) && (hdr_idx_r == 3'd1) && head.vlan |->
+      token.data[8*(TYPE_AT-TOKEN_BYTES)+:16] == {TPID_8021Q[7:0], TPID_8021Q[15:8]})
+  else $error("gfh_egr_builder: tagged frame without its 802.1Q tag");
 
   a_buf_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

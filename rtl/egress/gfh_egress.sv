@@ -89,7 +89,6 @@ module gfh_egress
       .i_dst_mac       (i_cfg.dst_mac),
       .i_src_mac       (i_cfg.src_mac),
       .i_ethertype     (i_cfg.ethertype),
-      .i_vlan_en       (i_cfg.vlan_en),
       .i_vlan_tci      (i_cfg.vlan_tci),
       .i_grant_valid   (i_grant_valid),
       .i_grant         (i_grant),
@@ -203,7 +202,8 @@ module gfh_egress
       .o_q    (core_done_gray)
   );
 
-  // Egress uses the time and the Ethernet and guard settings only.
+  // Egress uses the time, the guard and the Ethernet settings but for the tag setting, which comes
+  // with each grant.
   logic unused_inputs;
   assign unused_inputs = ^{
     i_tb.locked,
@@ -219,6 +219,7 @@ module gfh_egress
     i_cfg.ul_txwin,
     i_cfg.shaper_inc,
     i_cfg.bucket_bytes,
+    i_cfg.vlan_en,
     i_cfg.jumbo
   };
 

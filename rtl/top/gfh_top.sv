@@ -590,6 +590,7 @@ module gfh_top
       .i_tb               (tb),
       .i_car              (car),
       .i_jumbo            (cfg.jumbo),
+      .i_vlan_en          (cfg.vlan_en),
       .i_rrx_tvalid       (i_rrx_tvalid),
       .i_rrx_tdata        (i_rrx_tdata),
       .i_rrx_tlast        (i_rrx_tlast),

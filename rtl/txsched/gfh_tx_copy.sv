@@ -156,6 +156,7 @@ module gfh_tx_copy
   logic      [COUNT_W-1:0] count_r;
   car_cfg_t                cfg_r;
   logic                    jumbo_r;
+  logic                    vlan_r;
   slot_idx_t               slot_r;
   logic      [  SYM_W-1:0] sym_r;
   time_t                   sym_deadline_r;
@@ -239,6 +240,7 @@ module gfh_tx_copy
     if (state_r == ST_DECODE && wait_r == WAIT_W'(DECODE_LAT)) begin
       cfg_r <= cur_cfg_r.car;
       jumbo_r <= cur_cfg_r.jumbo;
+      vlan_r <= cur_cfg_r.vlan;
       slot_r <= slot4_r;
       sym_r <= sym4_r;
       sym_deadline_r <= deadline_r;
@@ -353,6 +355,7 @@ module gfh_tx_copy
         num_prb: i_list_sect.num_prb,
         width: cfg_r.width,
         jumbo: jumbo_r,
+        vlan: vlan_r,
         deadline: sym_deadline_r
     };
   end

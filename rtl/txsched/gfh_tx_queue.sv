@@ -11,8 +11,7 @@ module gfh_tx_queue
     input logic i_clk,
     input logic i_rst_n,
 
-    // CONFIGURATION AND STATE
-    input logic                  i_vlan_en,
+    // STATE
     input time_t                 i_base,         // now less half a period
     input logic     [NPRB_W-1:0] i_progress,
     input sym_idx_t              i_progress_sym,
@@ -160,7 +159,7 @@ module gfh_tx_queue
   always_ff @(posedge i_clk) begin
     max_prbs_r <= prbs_per_packet(head_r.jumbo, head_r.width);
     prb_bytes_r <= prb_bytes(head_r.width);
-    hdr_bytes_r <= 6'(HDR_BYTES) + (i_vlan_en ? 6'(VLAN_TAG_BYTES) : 6'd0);
+    hdr_bytes_r <= 6'(HDR_BYTES) + (head_r.vlan ? 6'(VLAN_TAG_BYTES) : 6'd0);
 
     pkt_num_r <= (pkt_left_r < NPRB_W'(max_prbs_r)) ? pkt_left_r : NPRB_W'(max_prbs_r);
 

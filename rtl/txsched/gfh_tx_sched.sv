@@ -63,12 +63,13 @@ module gfh_tx_sched
   localparam int unsigned HOLDOFF = 4;
   localparam int unsigned HOLDOFF_W = $clog2(HOLDOFF + 1);
 
-  // Only the cycle counter, the window, shaper and framing settings are used here. The MTU comes
-  // with each capture start instead, so that packets keep the MTU they were made with.
+  // Only the cycle counter and the window and shaper settings are used here. The MTU and the tag
+  // setting come with each capture start instead, so that packets keep the length they were made
+  // with.
   logic unused_inputs;
   assign unused_inputs = ^{i_tb.locked, i_tb.slot, i_tb.sym, i_tb.sym_start, i_tb.step,
       i_cfg.dl_open, i_cfg.dl_close, i_cfg.dl_playout, i_cfg.ul_open, i_cfg.ul_close,
-      i_cfg.ethertype, i_cfg.vlan_tci, i_cfg.jumbo, i_cfg.dst_mac, i_cfg.src_mac};
+      i_cfg.ethertype, i_cfg.vlan_en, i_cfg.vlan_tci, i_cfg.jumbo, i_cfg.dst_mac, i_cfg.src_mac};
 
   // LIST COPY
   logic                       desc_valid;
@@ -139,7 +140,6 @@ module gfh_tx_sched
     ) u_queue (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_vlan_en     (i_cfg.vlan_en),
         .i_base        (base_r),
         .i_progress    (i_progress[CARRIER]),
         .i_progress_sym(i_progress_sym[CARRIER]),
@@ -218,7 +218,8 @@ module gfh_tx_sched
         num_prb: pkt_num[win_stream],
         width: head[win_stream].width,
         deadline: head[win_stream].deadline,
-        length: pkt_len[win_stream]
+        length: pkt_len[win_stream],
+        vlan: head[win_stream].vlan
     };
     c1_beats_r <= pkt_beats[win_stream];
   end
@@ -324,6 +325,7 @@ module gfh_tx_sched
   dtime_t                      c6_slack_r;
   logic                        c6_head_same_r;
   logic                        c6_late_r;
+  logic                        c6_oversize_r;  // never covered by a full bucket
   logic                        c6_room_r;
 
   always_ff @(posedge i_clk) begin
@@ -338,6 +340,7 @@ module gfh_tx_sched
     c6_slack_r <= c5_slack_r;
     c6_head_same_r <= (gen[c5_stream_r] == c5_gen_r);
     c6_late_r <= dtime_t'({1'b0, c5_cycles_r}) > c5_slack_r;
+    c6_oversize_r <= BYTES_W'({c5_beats_r, 3'b000}) > BYTES_W'(i_cfg.bucket_bytes);
     // Compare signed, because a bucket write below the bytes in flight leaves avail negative
     c6_room_r <= (avail >= $signed(AVAIL_W'({c5_beats_r, 3'b000}))) &&
         (i_store_free >= (FRAME_LEN_W + 1)'(c5_grant_r.length));
@@ -346,7 +349,8 @@ module gfh_tx_sched
   // DECISION
   // A candidate whose head moved on since it was picked is ignored and picked again later. The
   // head check above is a cycle old, so an action on the same stream in the last cycle, or a
-  // flush, also voids it.
+  // flush, also voids it. A frame larger than the bucket, made before a change of the MTU, the tag
+  // or the bucket, is dropped at once rather than left to hold the head until it is late.
   logic                      current;
   logic                      grant;
   logic                      drop;
@@ -359,8 +363,9 @@ module gfh_tx_sched
 
   assign current = c6_valid_r && c6_head_same_r && !(acted_r && acted_stream_r == c6_stream_r) &&
       !i_flush && !flush_r;
-  assign drop = current && c6_late_r;
-  assign grant = current && !c6_late_r && c6_room_r && !grant_valid_r && (holdoff_r == '0);
+  assign drop = current && (c6_late_r || c6_oversize_r);
+  assign grant = current && !c6_late_r && !c6_oversize_r && c6_room_r && !grant_valid_r &&
+      (holdoff_r == '0);
 
   always_comb begin
     advance = '0;
@@ -554,6 +559,17 @@ module gfh_tx_sched
   else $error("gfh_tx_sched: grant without tokens for its beats");
 
   always_ff @(posedge i_clk) avail_seen_r <= avail;
+
+  // The bucket compare of stage 6 saw the bucket of the cycle before the decision
+  a_grant_fits_bucket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant |-> BYTES_W'({c6_beats_r, 3'b000}) <= BYTES_W'(burst_bucket_r))
+  else $error("gfh_tx_sched: grant of %0d beats above the bucket", c6_beats_r);
+
+  a_oversize_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    current && (BYTES_W'({c6_beats_r, 3'b000}) > BYTES_W'(burst_bucket_r)) |-> drop)
+  else $error("gfh_tx_sched: frame above the bucket kept at the head");
 
   a_grant_not_in_debt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> avail_seen_r >= 0)

@@ -7,6 +7,7 @@ module gfh_ul_capture
     input tb_state_t                     i_tb,
     input car_cfg_sched_t [NCARRIER-1:0] i_car,
     input logic                          i_jumbo,
+    input logic                          i_vlan_en,
 
     // RADIO RX
     input  logic                    i_rrx_tvalid,
@@ -240,9 +241,9 @@ module gfh_ul_capture
   assign in_window = (since_strobe_r <= SINCE_W'(RX_WINDOW)) ||
       ((first_carrier == CAR_W'(1)) && carrier0_in_window_r);
 
-  // Take the MTU together with the carrier settings, so that an ETH_MTU change never re-cuts the
-  // packets of a carrier-symbol whose capture has started.
-  assign first_cfg = '{car: first_car, jumbo: i_jumbo};
+  // Take the MTU and the tag setting together with the carrier settings, so that an ETH_MTU or
+  // ETH_TYPE change never resizes the packets of a carrier-symbol whose capture has started.
+  assign first_cfg = '{car: first_car, jumbo: i_jumbo, vlan: i_vlan_en};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) carrier0_in_window_r <= 1'b0;
