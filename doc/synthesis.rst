@@ -156,8 +156,9 @@ the first with the reference pin, confirm this (next section).
 Results
 -------
 
-The figures below are from ``make synth`` on the RTL of commit f0e1d72. Each run was made on the
-commit given here, and the files of its unit did not change between that commit and commit f0e1d72.
+The figures below are from ``make synth`` on the RTL of commit f0e1d72, except those of
+``gfh_tx_sched`` and ``gfh_egress``, which are from commit 73dc99a. Each run was made on the commit
+given here, and the files of its unit did not change between that commit and the one of its row.
 The package ``gfh_pkg`` gained two types after commit 509e1d6 (the capture configuration and the MTU
 bit of a queued UL section), which only the UL capture, the transmit scheduler and the top level use.
 
@@ -168,6 +169,12 @@ bit of a queued UL section), which only the UL capture, the transmit scheduler a
   stores, ``gfh_dl_beamformer``, ``gfh_ul_combiner`` and ``gfh_egress`` are from commit 509e1d6. The
   ten took 118 min one after another on one job beside two layout runs and test builds. Each gave
   the same cells and slacks as its earlier run on commit 55fd50c, 97098bb or ed0ae18.
+- ``gfh_tx_sched`` and ``gfh_egress`` were run again on commit 73dc99a, which drops a UL packet
+  larger than the bucket at the grant decision and carries the tag setting with each packet. The
+  two took 7 min side by side on two jobs beside layout runs. Before it they had 28,670 cells and
+  217.2 ps (commit d869d16), and 25,922 cells, 365.8 ps and 1,628.9 ps on the MAC clock (commit
+  509e1d6). The tag bit also widens the capture configuration of ``gfh_ul_capture``, whose row is
+  older.
 
 On commit 97098bb we synthesized nine units again: the time base, ingress, jitter buffer, both weight
 stores, play-out, uplink capture, transmit scheduler and egress. Eight of
@@ -298,18 +305,18 @@ included, before the fan-out buffers.
      - 15.4
      - 0
    * - ``gfh_tx_sched``
-     - 28,670
+     - 28,474
      - 16
-     - 217.2
+     - 136.2
      -
      - 0
      - 9.4
      - 0
    * - ``gfh_egress``
-     - 25,922
+     - 25,384
      - 4
-     - 365.8
-     - 1,628.9
+     - 369.5
+     - 1,588.2
      - 0
      - 22.1 (MAC 36.7)
      - 0
@@ -352,8 +359,11 @@ The section tables take their worst path from ``i_cons_slot`` through ``car_cfg_
 stream size registers (``next_prb_r`` or ``cons_prb_r``), not through a pop decision. The worst path
 of ``gfh_tx_sched`` runs from the shaper settings (``i_cfg``) through an OR chain into
 ``cap_threshold_r`` of ``gfh_shaper``. That module has not changed. The same path had 290.2 ps on
-commit 55fd50c and 140.6 ps on commit 4dc6cfd, so its mapping follows the rest of the flattened unit,
-and it gained 76.6 ps once the MTU bit of ``i_cfg`` no longer fanned out into the scheduler. Every other unit meets setup with at least 277 ps to spare. The hold failures are
+commit 55fd50c, 140.6 ps on commit 4dc6cfd, 217.2 ps on commit d869d16 and 136.2 ps on commit
+73dc99a, so its mapping follows the rest of the flattened unit. On commit 73dc99a the grant decision
+keeps its margin: the bucket compare into ``c6_oversize_r`` has 919.5 ps, the grant register
+941.2 ps and the token loop (``tokens_r``) 521.3 ps. Every other unit meets setup with at least
+277 ps to spare. The hold failures are
 all input ports that write a register file directly: ``i_tb`` into the ingress side FIFO, and
 ``i_bf_y`` and ``i_bf_user`` into the play-out FIFO. The port arrives at 43 ps against the macro's
 50 ps hold. In the design these ports are driven by flops, and with their real drivers both paths
