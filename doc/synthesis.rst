@@ -321,7 +321,7 @@ included, before the fan-out buffers.
      - 22.1 (MAC 36.7)
      - 0
 
-The 15 runs add up to 1,012,081 cells, one run for every unit instance of the top level.
+The 15 runs add up to 1,011,347 cells, one run for every unit instance of the top level.
 
 Since commit 2aa9eb2, ``gfh_cmac`` builds its multiplies from radix-4 Booth partial products and a
 carry-save tree, and both units meet setup. On commit ab65dc8, where each multiply was split into two
