@@ -49,10 +49,11 @@ Interfaces
 Building a frame
 ----------------
 
-A grant is taken into a register, where its store words (ceil(L / 16)) are computed. It moves on when the descriptor queue (2 entries) has room and the
-store can reserve its words and one of the 16 frame slots. The symbol split starts at the same time
-and takes 6 cycles: four radix-4 subtract-compare stages give the frame number, a fifth counts groups
-of four slots and the sixth the slot, which leaves the symbol as the remainder.
+A grant is taken into a register, where its store words (ceil(L / 16)) are computed. It moves on
+when the descriptor queue (2 entries) has room and the store can reserve its words and one of the 16
+frame slots. The symbol split starts at the same time and takes 6 cycles: four radix-4
+subtract-compare stages give the frame number, a fifth counts groups of four slots and the sixth the
+slot, which leaves the symbol as the remainder.
 
 The tag setting comes with the grant. Capture took it with the MTU for the packet's carrier-symbol,
 and the scheduler sized, paced and checked the packet with it, so the frame always has the granted

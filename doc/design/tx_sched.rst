@@ -28,20 +28,20 @@ Descriptors
 -----------
 
 A descriptor (``ul_desc_t``) holds the symbol index, section ID, start PRB, PRB count, width, MTU,
-tag setting and deadline. Within a stream the descriptors of one symbol arrive in list order and symbols arrive
-in capture order, so each queue is already in deadline order.
+tag setting and deadline. Within a stream the descriptors of one symbol arrive in list order and
+symbols arrive in capture order, so each queue is already in deadline order.
 
 On a capture start (c, n) the copier decodes n without a divider. slot = (n × 74,899) >> 20 is exact
 over the whole period, the symbol is n − 14 × slot, and the deadline is slot × 307,200 + the end of
 the symbol in its slot + txwin, reduced modulo P once. This takes 6 cycles. The PRB count, layers,
-width, MTU and tag setting come with the capture start (``i_cap_start_cfg``) and are kept in its queue entry. The
-copier never reads the carrier registers, because a ``CAR_CFG`` write after a backward time step can
-change n's slot while the capture start waits, and the packets must match the PRBs that capture
-wrote. Neither the copier nor the queues read ``ETH_MTU`` or ``vlan_en`` either. A section is counted
-and cut at the MTU of its capture start, so a change of the MTU never splits a queued section again,
-and the packet count that a flush adds to ``C_STEP_DISCARD`` stays exact. Its packets are sized with
-the tag setting of the capture start, which travels on in the grant to the frame builder, so the
-length that is paced and checked is the length of the frame that is built.
+width, MTU and tag setting come with the capture start (``i_cap_start_cfg``) and are kept in its
+queue entry. The copier never reads the carrier registers, because a ``CAR_CFG`` write after a
+backward time step can change n's slot while the capture start waits, and the packets must match the
+PRBs that capture wrote. Neither the copier nor the queues read ``ETH_MTU`` or ``vlan_en`` either. A
+section is counted and cut at the MTU of its capture start, so a change of the MTU never splits a
+queued section again, and the packet count that a flush adds to ``C_STEP_DISCARD`` stays exact. Its
+packets are sized with the tag setting of the capture start, which travels on in the grant to the
+frame builder, so the length that is paced and checked is the length of the frame that is built.
 
 For each of the 4 layers the copier reads list entry 0, which also returns the count, and then the
 rest of the list back to back. A layer with c entries takes c + 4 cycles, so a capture start takes at
