@@ -312,4 +312,6 @@ Egress has no testbench of its own. The top-level scoreboard compares every egre
 payload, with the model and checks that sequence IDs are consecutive per stream and that no frame
 leaves after its deadline. ``eth_vlan`` checks tagged frames, ``ul_mtu_split`` and ``ul_jumbo`` the
 frame lengths, ``ul_mac_stall`` the release drops and the frames cut after a first beat that waited, and
-``reset_mac_traffic`` and ``reset_core_traffic`` the resets of each domain alone. Synthesis and timing figures of this unit are in the synthesis note (``make synth``).
+``reset_mac_traffic`` and ``reset_core_traffic`` the resets of each domain alone. ``ul_vlan_change``
+checks frames built with the tag setting of their packet, and ``ul_step_frames`` frames in the store
+and at the port across forward steps, judged by R. Synthesis and timing figures of this unit are in the synthesis note (``make synth``).

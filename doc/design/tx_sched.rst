@@ -189,5 +189,7 @@ The scheduler has no testbench of its own. The top-level tests check it through 
 of k PRBs, ``ul_seq_wrap`` consecutive sequence IDs, ``ul_window_drop`` the drops of late packets,
 ``ul_mac_stall`` drops and deadlines under MAC stalls, ``ul_shaper`` the burst bound, and
 ``ul_step_backward`` the flush and ``STEP_DISCARD``, and ``ul_step_unread_lists`` and
-``ul_step_held_buffer`` the count of sections not yet read at the step. The burst check at the MAC port runs in every
+``ul_step_held_buffer`` the count of sections not yet read at the step. ``ul_bucket_oversize`` drops
+frames left above a lowered bucket, and ``ul_vlan_change`` keeps the tag setting of packets made
+before a change. The burst check at the MAC port runs in every
 test. Synthesis and timing figures of this unit are in the synthesis note (``make synth``).
