@@ -109,11 +109,31 @@ module gfh_shaper
     cap_steady_r <= (cap_r == cap_prev_r);
   end
 
-  // Grants need tokens for every byte in flight, and departures debit both sides alike.
+  // Cycles since the bucket depth last changed, saturating. Decisions made on the tokens of the old
+  // depth reach the in-flight count within 4 cycles.
+  localparam int unsigned CAP_SETTLE = 5;
+
+  logic [2:0] cap_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (cap_r != cap_prev_r)) cap_age_r <= '0;
+    else if (cap_age_r != 3'(CAP_SETTLE)) cap_age_r <= cap_age_r + 3'd1;
+  end
+
+  // Grants need tokens for every byte in flight, and departures debit both sides alike. Only a
+  // bucket written below the bytes in flight leaves the tokens short, and they then never fall
+  // further behind while those beats leave.
+  calc_t surplus;  // tokens less the bytes in flight
+  calc_t surplus_r;
+
+  assign surplus = tokens_r - (calc_t'(inflight_r) <<< BEAT_SHIFT);
+
+  always_ff @(posedge i_clk) surplus_r <= surplus;
+
   a_tokens_cover_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cap_steady_r && (cap_r == cap_prev_r) |-> tokens_r >= (calc_t'(inflight_r) <<< BEAT_SHIFT))
-  else $error("gfh_shaper: tokens below the bytes in flight");
+    (cap_age_r == 3'(CAP_SETTLE)) |-> (surplus >= 0) || (surplus >= surplus_r))
+  else $error("gfh_shaper: tokens fell further below the bytes in flight");
 
   a_tokens_capped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
