@@ -226,6 +226,12 @@ module gfh_tb_mac
   int tx_sent_flushed;
   longint tx_sym_last_cyc[int];  // per uplink symbol, the core cycle its last frame ended
   int tx_last_sym = -1;  // symbol of the last UL frame, for the deadline order
+  bit tx_hold;  // tready low while a test holds it
+  longint tx_first_lo;  // cycles that bound the presentation of the first beat
+  longint tx_first_hi;
+  bit tx_first_wait;
+  tx_record_t tx_log[$];  // completed UL frames, kept while tx_log_on
+  bit tx_log_on;
 
   // +mac_back_to_back turns the line spacing off for a whole run
   initial begin
@@ -301,12 +307,20 @@ module gfh_tb_mac
       if (o_mac_rst_n !== 1'b1) begin
         tx_bytes = {};
         tx_in_frame = 0;
+        tx_first_wait = 0;
         tx_wire_owed = 0;
         tx_frame_beats = 0;
         tx_ready_next();
         continue;
       end
+      // The beat sampled here was presented from the MAC edge before
+      if (i_tx_tvalid === 1'b1 && !tx_in_frame && !tx_first_wait) begin
+        tx_first_lo   = cyc_at_ps(longint'($time) - MAC_PERIOD_PS);
+        tx_first_hi   = cyc_now();
+        tx_first_wait = 1;
+      end
       if (i_tx_tvalid === 1'b1 && o_tx_tready === 1'b1) begin
+        tx_first_wait = 0;
         tx_beat();
         tx_wire_owed = wire_owed_next(tx_wire_owed, BEAT_BYTES);
       end else begin
@@ -320,7 +334,9 @@ module gfh_tb_mac
     /*verilator no_inline_task*/
     if (tx_stall_left > 0) tx_stall_quiet = 0;
     else tx_stall_quiet++;
-    if (tx_stall_left > 0) begin
+    if (tx_hold) begin
+      o_tx_tready <= 1'b0;
+    end else if (tx_stall_left > 0) begin
       tx_stall_left--;
       o_tx_tready <= 1'b0;
     end else if (!tx_in_frame && tx_wire_pacing && tx_wire_owed > 0) begin
@@ -421,7 +437,7 @@ module gfh_tb_mac
     int e_num;
     int e_width;
     int e_deadline;
-    longint now;
+    longint late;
     /*verilator no_inline_task*/
     tx_frames++;
     if (frame.size() > tx_max_frame) tx_max_frame = frame.size();
@@ -524,19 +540,17 @@ module gfh_tb_mac
       end
     end
 
-    // Window at the MAC port, the last byte leaving now
-    now = now_tb();
+    // Window at the MAC port, the last byte leaving now, in the time the frame was released in
+    late = window_excess(tx_first_lo, tx_first_hi, cyc_now(), e_deadline);
     tx_sym_last_cyc[sym_idx] = cyc_now();
-    if (tdiff(now, e_deadline) > 0) begin
+    if (tx_log_on)
+      tx_log.push_back('{stream: stream, index: index, seq: int'(hdr.seq_id),
+                       flushed: info == 1, first_lo: tx_first_lo, first_hi: tx_first_hi,
+                       done_cyc: cyc_now(), deadline: e_deadline});
+    if (late > 0) begin
       tx_late_frames++;
       tb_fail($sformatf(
-              "stream %0d packet %0d left %0d cycles after its deadline",
-              stream,
-              index,
-              tdiff(
-                  now, e_deadline
-              )
-              ));
+              "stream %0d packet %0d left %0d cycles after its deadline", stream, index, late));
     end
   endfunction
 

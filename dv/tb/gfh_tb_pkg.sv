@@ -32,13 +32,17 @@ package gfh_tb_pkg;
     $fatal(1);
   endfunction
 
-  // Core cycle in progress; a process woken by a core edge drives this cycle and samples the last one
-  function automatic longint cyc_now();
-    longint t;
+  // Core cycle in progress at a time
+  function automatic longint cyc_at_ps(longint t);
     /*verilator no_inline_task*/
-    t = longint'($time);
     if (t < CORE_PERIOD_PS / 2) return 0;
     return (t - CORE_PERIOD_PS / 2) / CORE_PERIOD_PS;
+  endfunction
+
+  // Core cycle in progress; a process woken by a core edge drives this cycle and samples the last one
+  function automatic longint cyc_now();
+    /*verilator no_inline_task*/
+    return cyc_at_ps(longint'($time));
   endfunction
 
   // PRBs per UL packet by the table of the interface specification, section "Packets"
@@ -97,6 +101,66 @@ package gfh_tb_pkg;
     d = pmod(a - b);
     if (d >= P / 2) d -= P;
     return d;
+  endfunction
+
+  // WINDOW AT THE MAC TX PORT ACROSS A TIME STEP
+  // A frame keeps the time in which the egress store released it. One whose first beat is presented
+  // on MAC TX before N, the first cycle of the stepped time, was released before the step, and one
+  // whose first beat comes in N + UL_STEP_R or later was released after it. A frame between the two
+  // passes if it is in time by either.
+  localparam int UL_STEP_R = 430;  // core cycles, interface specification, "Time steps"
+
+  // N after the PPS edge of a step. The block has taken i_tod by the end of its 2 us hold time,
+  // so that bounds N until a test measures it.
+  int step_n_min = 0;
+  int step_n_max = 1229;
+
+  typedef struct {
+    longint n_first;  // earliest and latest N
+    longint n_last;
+    longint old_cyc;  // time mapping before the step
+    longint old_pos;
+  } step_seen_t;
+
+  step_seen_t steps_seen[$];
+
+  function automatic void step_seen(longint edge_cyc, longint old_cyc, longint old_pos);
+    /*verilator no_inline_task*/
+    steps_seen.push_back('{edge_cyc + step_n_min, edge_cyc + step_n_max, old_cyc, old_pos});
+    if (steps_seen.size() > 8) void'(steps_seen.pop_front());
+  endfunction
+
+  // Cycles a frame that completes in done_cyc is past its deadline, in the most favourable time it
+  // may have been released in; first_lo and first_hi bound the cycle its first beat was presented.
+  function automatic longint window_excess(longint first_lo, longint first_hi, longint done_cyc,
+                                           longint deadline);
+    longint best;
+    longint excess;
+    longint map_cyc;
+    longint map_pos;
+    bit found;
+    int k;
+    /*verilator no_inline_task*/
+    k = steps_seen.size();
+    found = 0;
+    best = 0;
+    // Mapping j holds after step j (1 to k) and before step j + 1
+    for (int j = k; j >= 0; j--) begin
+      if (j > 0 && first_hi < steps_seen[j-1].n_first) continue;
+      if (j < k && first_lo >= steps_seen[j].n_last + UL_STEP_R) continue;
+      if (j == k) begin
+        map_cyc = ref_cyc;
+        map_pos = ref_pos;
+      end else begin
+        map_cyc = steps_seen[j].old_cyc;
+        map_pos = steps_seen[j].old_pos;
+      end
+      excess = tdiff(pmod(map_pos + done_cyc - map_cyc), deadline);
+      if (!found || excess < best) best = excess;
+      found = 1;
+    end
+    if (!found) best = tdiff(longint'(now_at(done_cyc)), deadline);
+    return best;
   endfunction
 
   function automatic int unsigned tadd(longint a, longint b);
@@ -355,6 +419,18 @@ package gfh_tb_pkg;
     play_owed.delete(sym_idx);
     gfh_dpi_dl_done(sym_idx);
   endfunction
+
+  // A UL frame that completed at the MAC TX port
+  typedef struct {
+    int stream;
+    int index;  // in the model's packet list of the stream
+    int seq;
+    bit flushed;  // queued at a time step, in the model
+    longint first_lo;  // cycles that bound the presentation of its first beat
+    longint first_hi;
+    longint done_cyc;
+    longint deadline;
+  } tx_record_t;
 
   // A frame queued for the MAC RX port
   class rx_frame;

@@ -170,7 +170,7 @@ module gfh_tb_sva
   // UPLINK INVARIANTS
   // The first 32 bytes of each frame are kept as they pass, so the header can be read at its tlast.
   localparam int unsigned HDR_KEEP = 32;
-  logic   [7:0] tx_hdr      [HDR_KEEP];
+  logic   [7:0] tx_hdr        [HDR_KEEP];
   int           tx_byte;
   logic         tx_done;
   logic         tx_vlan;
@@ -179,8 +179,12 @@ module gfh_tb_sva
   int           tx_seq;
   int           tx_sym;
   longint       tx_deadline;
-  int           seq_next    [ NSTREAM];
-  bit           seq_seen    [ NSTREAM];
+  int           seq_next      [ NSTREAM];
+  bit           seq_seen      [ NSTREAM];
+  // Cycles that bound the presentation of the first beat, and whether it still waits
+  longint       tx_first_lo;
+  longint       tx_first_hi;
+  bit           tx_first_wait;
 
   assign tx_done = i_mac_tx_tvalid && i_mac_tx_tready && i_mac_tx_tlast && !i_mac_tx_tuser;
 
@@ -192,6 +196,19 @@ module gfh_tb_sva
     tx_sym      = (int'(tx_hdr[tx_off+3]) * 20 + int'(tx_hdr[tx_off+4][7:4]) * 2 +
                    int'(tx_hdr[tx_off+4][3:0])) * 14 + int'(tx_hdr[tx_off+5][7:4]);
     tx_deadline = longint'(tadd(air_of(sym_wrap(tx_sym + 1)), ns2cyc(ul_txwin_ns)));
+  end
+
+  // The beat sampled at an edge was presented from the MAC edge before it
+  always @(posedge i_mac_clk) begin
+    if (!i_mac_rst_n) begin
+      tx_first_wait <= 1'b0;
+    end else begin
+      if (i_mac_tx_tvalid && !mac_in_frame && !tx_first_wait) begin
+        tx_first_lo <= cyc_at_ps(longint'($time) - MAC_PERIOD_PS);
+        tx_first_hi <= cyc_now();
+      end
+      tx_first_wait <= i_mac_tx_tvalid && !mac_in_frame && !i_mac_tx_tready;
+    end
   end
 
   always @(posedge i_mac_clk) begin
@@ -218,12 +235,21 @@ module gfh_tb_sva
     tb_fail($sformatf(
             "stream %0d sequence ID %0d, expected %0d", tx_stream, tx_seq, seq_next[tx_stream]));
 
-  // No frame completes at the MAC port after its window closes.
+  // No frame completes at the MAC port after its window closes, in the time it was released in.
   a_window_closed :
-  assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n) tx_done && tb_locked |-> tdiff(
-      longint'(now_tb()), tx_deadline
+  assert property (@(posedge i_mac_clk) disable iff (!i_mac_rst_n) tx_done && tb_locked |->
+    window_excess(
+      tx_first_lo, tx_first_hi, cyc_now(), tx_deadline
   ) <= 0)
-  else tb_fail($sformatf("frame of symbol %0d left after its deadline %0d", tx_sym, tx_deadline));
+  else
+    tb_fail($sformatf(
+            "frame of symbol %0d left %0d cycles after its deadline %0d",
+            tx_sym,
+            window_excess(
+                tx_first_lo, tx_first_hi, cyc_now(), tx_deadline
+            ),
+            tx_deadline
+            ));
 
   // The testbench's own MAC keeps the stall bound inside a frame
   a_mac_model_bound :

@@ -54,9 +54,10 @@ module gfh_tb_timing
     pps_count++;
     last_pps_cyc = edge_cyc;
     if (!tb_locked) begin
-      ref_cyc   = edge_cyc;
-      ref_pos   = pos;
+      ref_cyc = edge_cyc;
+      ref_pos = pos;
       tb_locked = 1;
+      steps_seen = {};
       gfh_dpi_set_locked(1);
       tb_note($sformatf("lock at position %0d", pos));
       fork
@@ -65,6 +66,7 @@ module gfh_tb_timing
     end else if (tdiff(pos, now_at(edge_cyc)) > 4 || tdiff(pos, now_at(edge_cyc)) < -4) begin
       longint old_now;
       old_now = now_at(edge_cyc);
+      step_seen(edge_cyc, ref_cyc, ref_pos);
       ref_cyc = edge_cyc;
       ref_pos = pos;
       step = 1;
@@ -111,6 +113,7 @@ module gfh_tb_timing
     last_play_sym = -1;
     strobe_expect_cyc = -1;
     expected_steps = 0;
+    steps_seen = {};
   endfunction
 
   // WAITING
