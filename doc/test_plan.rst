@@ -46,6 +46,12 @@ Testbench
        bit-exact, with sequence IDs consecutive modulo 256, no frame after its deadline, and every
        packet of the model either sent or counted as a drop. Across streams no UL frame may follow
        one of a later symbol, which is the earliest-deadline-first rule as seen at the MAC port.
+       Across a time step a frame is judged in the time it was released in, by its first beat as
+       the interface specification gives it ("Time steps", R = 430 cycles): before N in the time
+       before the step, from N + R on in the stepped time, and in between by either. The
+       scoreboard and the window assertion place N from the PPS edge, to one cycle in
+       ``ul_step_frames``, which measures the step latency, and anywhere in the 2 us ToD hold
+       after the edge in the other tests.
    * - Burst check
      - At the MAC TX port, the bytes of every interval stay within rate × interval + bucket. The
        bytes are ``tkeep`` bytes, as the shaper of the interface specification counts them, without
@@ -465,6 +471,22 @@ Tests
        cycles after the edge, land in the buffer and rows of the lists still being read, and leave
        as 24 exact packets.
      - corner case time step, UL sections not yet read by the transmit scheduler
+   * - ``ul_step_frames``
+     - Carrier 0 at 96 PRBs, 4 layers and 9 bits, 8 packets per symbol, guard 2 us. The step
+       latency is measured as in ``ul_pop_race``. In each round the MAC holds ``tready`` low from
+       before the symbol's first frame, keeps its first beat waiting 100 MAC cycles and stalls it
+       200 cycles after 16 beats. A calibration round without a step fixes that first beat
+       against the strobe. Nine rounds then step forward with N 8 cycles before the first beat
+       and 60 to 1,400 cycles after it. Six steps are 50 us, past every deadline of the symbol,
+       and three are 6.5 us, short of them. By N + 1,500 ``STEP_DISCARD`` is final, and every
+       packet is sent once or counted once in ``STEP_DISCARD``, ``TX_DROP_GRANT`` or
+       ``TX_DROP_RELEASE``. The counts show where the packets were when the step landed:
+       ``STEP_DISCARD`` for the transmit scheduler, ``TX_DROP_RELEASE`` after a large step or a
+       frame first presented from N + R on after a small one for the egress store, and a frame
+       sent across N after a large step for the crossing FIFO or the MAC port. Each place must be
+       reached by a round that aimed at it, some frame must be in time only before its step, and a
+       small step drops nothing at release. The window check runs throughout.
+     - corner case time step, UL frames waiting at egress, no packet after its window
    * - ``ul_sect_reject``
      - The section cases of ``dl_sect_reject`` on the UL C-plane. The accepted sections leave as 15
        exact packets, and no PRB of a rejected section is sent.
@@ -1365,7 +1387,7 @@ means that no top-level test checks the item, and the last column then says what
      - ``make formal`` (``egr_seq``, k = 12)
    * - Invariant: no packet leaves after its window closes
      - MAC model check in every test, ``ul_window_drop``, ``ul_mac_stall``, ``ul_small_stall``,
-       ``cov_ul_stall_drops``
+       ``cov_ul_stall_drops``, ``ul_step_frames``
      - ``make test``
    * - Corner case: U-plane before its C-plane
      - ``dl_uplane_first``, ``probe_dl_mix``
@@ -1376,7 +1398,7 @@ means that no top-level test checks the item, and the last column then says what
    * - Corner case: time step in mid-slot
      - ``time_step``, ``dl_step_forward``, ``dl_step_backward``, ``ul_step_backward``,
        ``ul_step_discard``, ``ul_step_unread_lists``, ``ul_step_held_buffer``,
-       ``probe_dl_mix``
+       ``ul_step_frames``, ``probe_dl_mix``
      - cover points ``c_step_*_mid_slot``
    * - Corner case: beam commit racing the slot boundary
      - ``dl_commit_race``, ``ul_commit_race``, ``dl_commit_step``, ``probe_dl_mix``,

@@ -210,6 +210,7 @@ module tb_top;
   gfh_tb_tests_ul_step_lists u_tests_ul_step_lists ();
   gfh_tb_tests_ul_mtu u_tests_ul_mtu ();
   gfh_tb_tests_capture_step u_tests_capture_step ();
+  gfh_tb_tests_ul_step_frames u_tests_ul_step_frames ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -365,6 +366,7 @@ module tb_top;
       "dl_step_back_early": u_tests_step_head.dl_step_back_early();
       "ul_step_first_beat": u_tests_capture_step.ul_step_first_beat();
       "ul_unfit_drop": u_tests_capture_step.ul_unfit_drop();
+      "ul_step_frames": u_tests_ul_step_frames.ul_step_frames();
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();
