@@ -75,7 +75,8 @@ The model also counts the UL sections that do not fit the configuration their ca
 ``UL_SYM_DISCARD``. It does not predict the drops at grant or every discard of the block (a packet
 after a core reset, for example), so the tests that reach these cases compare the two counters
 themselves. ``STEP_DISCARD`` is compared with the model's packets that a step flushed and that
-never left.
+never left. When the MAC holds frames across a forward step, some of those are dropped at release
+instead, so ``ul_step_frames`` compares them with ``STEP_DISCARD`` and ``TX_DROP_RELEASE`` together.
 
 Tests
 -----

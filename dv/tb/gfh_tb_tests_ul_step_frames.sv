@@ -31,7 +31,7 @@ module gfh_tb_tests_ul_step_frames;
 
   typedef struct {
     int offset;  // N less the first beat of the round's first frame
-    bit far;
+    bit passes;  // the step passes every deadline of the round's symbol
     int aim;
   } round_t;
 
@@ -199,7 +199,7 @@ module gfh_tb_tests_ul_step_frames;
     bit hit[NCASE];
     string places;
     /*verilator no_inline_task*/
-    what = $sformatf("round %0d, symbol %0d, %s step", r, n, plan.far ? "large" : "small");
+    what = $sformatf("round %0d, symbol %0d, %s step", r, n, plan.passes ? "large" : "small");
     send_sections(n);
     take_tally(start);
     log_start = tb_top.u_mac.tx_log.size();
@@ -212,7 +212,7 @@ module gfh_tb_tests_ul_step_frames;
     edge_cyc = n_cyc - step_after_edge;
     n_first  = edge_cyc + step_n_min;
     n_last   = edge_cyc + step_n_max;
-    pos_tod(tadd(now_at(edge_cyc), plan.far ? BIG_STEP : SMALL_STEP), 0, sec, ns);
+    pos_tod(tadd(now_at(edge_cyc), plan.passes ? BIG_STEP : SMALL_STEP), 0, sec, ns);
     tb_top.u_env.wait_cycles(strobe_cyc - HOLD_LEAD - cyc_now());
     gfh_dpi_ul_step(n_cyc);
 
@@ -265,12 +265,12 @@ module gfh_tb_tests_ul_step_frames;
       if (!rec.flushed) tb_fail($sformatf("%s: a packet the step did not flush", what));
       sent++;
       if (rec.first_hi < n_first && rec.done_cyc >= n_first) hit[CASE_PORT] = 1;
-      if (plan.far && rec.first_lo >= n_first) hit[CASE_PORT] = 1;
-      if (plan.far && rec.first_lo >= n_last + UL_STEP_R)
+      if (plan.passes && rec.first_lo >= n_first) hit[CASE_PORT] = 1;
+      if (plan.passes && rec.first_lo >= n_last + UL_STEP_R)
         tb_fail($sformatf(
                 "%s: stream %0d packet %0d was released after the step", what, rec.stream, rec.index
                 ));
-      if (!plan.far && rec.first_lo >= n_last + UL_STEP_R) hit[CASE_STORE] = 1;
+      if (!plan.passes && rec.first_lo >= n_last + UL_STEP_R) hit[CASE_STORE] = 1;
       if (tdiff(longint'(now_at(rec.done_cyc)), rec.deadline) > 0) old_time_frames++;
     end
     counted = int'((finish.step_discard - start.step_discard) + (finish.grant - start.grant) +
@@ -289,7 +289,7 @@ module gfh_tb_tests_ul_step_frames;
     if (finish.cut != start.cut)
       tb_fail({what, ": the MAC saw a frame ended after its first beat"});
     if (finish.grant != start.grant) tb_fail({what, ": packets dropped at grant"});
-    if (!plan.far && release_drops != 0)
+    if (!plan.passes && release_drops != 0)
       tb_fail(
           $sformatf(
           "%s: %0d frames dropped at release by a step short of their deadline", what, release_drops
@@ -297,7 +297,7 @@ module gfh_tb_tests_ul_step_frames;
 
     // Places the packets were in when the step landed
     if (finish.step_discard > start.step_discard) hit[CASE_QUEUE] = 1;
-    if (plan.far && release_drops > 0) hit[CASE_STORE] = 1;
+    if (plan.passes && release_drops > 0) hit[CASE_STORE] = 1;
     for (int c = 0; c < NCASE; c++) if (hit[c]) reached[c]++;
     if (hit[plan.aim]) aimed_reached[plan.aim]++;
     places = "";
