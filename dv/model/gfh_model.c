@@ -419,7 +419,8 @@ int gfh_cfg_check(const uint32_t word[GFH_NCW]) {
   if (txwin + guard > 39744) return GFH_RSN_UL_TXWIN;
 
   /* SHAPER */
-  if (bucket < frame_max) return GFH_RSN_BUCKET;
+  /* the shaper spends whole beats, so the bucket must hold the largest frame rounded up to them */
+  if (bucket < 8u * ((frame_max + 7u) / 8u)) return GFH_RSN_BUCKET;
   if (rate > 65535u) rate = 65535u;
   if ((uint64_t)rate * 125u < 2u * (uint64_t)load) return GFH_RSN_RATE_LOW;
   if (rate > 25000u) return GFH_RSN_RATE_HIGH;

@@ -32,6 +32,7 @@ extern "C" {
 #define GFH_MAX_FRAME 9022
 #define GFH_FRAME_BUF 9216
 #define GFH_ETHERTYPE_DEFAULT 0x88B5
+#define GFH_BUCKET_DEFAULT 18000u
 #define GFH_TPID 0x8100
 
 /* MESSAGE TYPES */
@@ -298,8 +299,20 @@ void gfh_model_cfg_carrier(gfh_model_t *m, int carrier, int prb, int layers, int
 void gfh_model_cfg_windows(gfh_model_t *m, uint32_t dl_open_ns, uint32_t dl_close_ns,
                            uint32_t dl_playout_ns, uint32_t ul_open_ns, uint32_t ul_close_ns,
                            uint32_t ul_txwin_ns, uint32_t ul_guard_ns);
+/*
+ * Ethernet group. Capture takes the MTU and vlan_en for the packets it makes, and every packet
+ * keeps them. The other fields are read when a frame is built.
+ */
 void gfh_model_cfg_eth(gfh_model_t *m, unsigned ethertype, int vlan_en, unsigned vlan_tci,
                        int jumbo, uint64_t dst_mac, uint64_t src_mac);
+/*
+ * SHAPER_BUCKET in force from now on. A packet meets it when its last PRB is captured, which the
+ * model takes as its grant decision, and is dropped there and counted in TX_DROP_GRANT when its
+ * frame in whole beats, 8 x ceil(L / 8), is larger. The model cannot place the grant of a packet
+ * that is ready and waits for tokens or for its turn, so a test keeps the bucket changes away from
+ * such packets.
+ */
+void gfh_model_cfg_bucket(gfh_model_t *m, uint32_t bucket_bytes);
 /* Moves the consumer of a direction's section table to a slot. Play-out and capture also do it. */
 void gfh_model_cons_slot(gfh_model_t *m, int dir, uint32_t slot);
 /*
@@ -385,9 +398,10 @@ int gfh_model_dl_beat(gfh_model_t *m, int carrier, uint32_t sym_idx, int beat, g
 /*
  * One radio RX beat of carrier-symbol (carrier, sym_idx), beat = 24 * prb + 2 * subcarrier + half.
  * The first beat of a carrier-symbol starts its capture, unless gfh_model_ul_rx_first did, and turns
- * its UL sections into packets with the PRB count, layers and width of the slot at that call. A
- * section on a layer at or above those layers, or past that PRB count, makes no packet and is
- * counted in TX_DROP_GRANT of its stream. The UL boundary is not applied here.
+ * its UL sections into packets with the PRB count, layers and width of the slot, and the MTU and
+ * vlan_en in force, at that call. A section on a layer at or above those layers, or past that PRB
+ * count, makes no packet and is counted in TX_DROP_GRANT of its stream. The UL boundary is not
+ * applied here.
  */
 void gfh_model_ul_rx_beat(gfh_model_t *m, int carrier, uint32_t sym_idx, int beat,
                           const gfh_re_t data[4]);
@@ -410,24 +424,32 @@ void gfh_model_ul_rx_discard(gfh_model_t *m);
 void gfh_model_ul_step(gfh_model_t *m, int64_t first_cycle);
 /* Packets queued for a stream since reset. */
 int gfh_model_ul_packets(gfh_model_t *m, int stream);
-/* Returns -1 for no such packet, 1 if it was flushed, else 0. */
+/* Returns -1 for no such packet, 1 if it was flushed, 2 if it was dropped as larger than the
+   bucket, else 0. */
 int gfh_model_ul_packet_info(gfh_model_t *m, int stream, int index, uint32_t *sym_idx,
                              int *section_id, int *start_prb, int *num_prb, int *width,
                              uint32_t *deadline);
+/* Frame length L of a packet, with the tag setting it was made with, or -1 for no such packet. */
+int gfh_model_ul_packet_length(gfh_model_t *m, int stream, int index);
 /* Expected egress frame with a given sequence ID. Returns its length, -1 if not all PRBs captured. */
 int gfh_model_ul_packet_frame(gfh_model_t *m, int stream, int index, int seq_id, uint8_t *frame,
                               int frame_size);
 /* Index of the packet with these header fields, or -1. */
 int gfh_model_ul_find(gfh_model_t *m, int stream, uint32_t sym_idx, int section_id, int start_prb);
-/* Marks every packet queued so far as flushed by a time step. */
+/*
+ * Makes the packets of a captured carrier-symbol again with the MTU and vlan_en in force, for an
+ * Ethernet commit that applies to its capture start but reached the model after it.
+ */
 void gfh_model_ul_remake(gfh_model_t *m, int carrier, uint32_t sym_idx);
+/* Marks every packet queued so far as flushed by a time step. */
 void gfh_model_ul_flush(gfh_model_t *m);
 
 /*
  * COUNTERS: the model predicts those for which known returns 1. It also counts the drops of
- * sections outside the captured configuration in TX_DROP_GRANT and the radio RX packets it is told
- * of in UL_SYM_DISCARD, but it does not know the drops at grant nor every discard of the block, so
- * those counters are compared by the tests that control them.
+ * sections outside the captured configuration and of packets larger than the bucket in
+ * TX_DROP_GRANT, and the radio RX packets it is told of in UL_SYM_DISCARD, but it does not know the
+ * drops by the transmit window check nor every discard of the block, so those counters are
+ * compared by the tests that control them.
  */
 int gfh_model_counter_known(int index);
 uint32_t gfh_model_counter(gfh_model_t *m, int index);

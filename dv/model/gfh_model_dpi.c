@@ -129,6 +129,10 @@ void gfh_dpi_cfg_eth(int ethertype, int vlan_en, int vlan_tci, int jumbo, long l
 void gfh_dpi_cons_slot(int dir, int slot) { gfh_model_cons_slot(state(), dir, (uint32_t)slot); }
 void gfh_dpi_ul_time(int now) { gfh_model_ul_time(state(), (uint32_t)now); }
 
+void gfh_dpi_cfg_bucket(int bucket_bytes) {
+  gfh_model_cfg_bucket(state(), (uint32_t)bucket_bytes);
+}
+
 /* BEAM WEIGHTS */
 int gfh_dpi_weight_write(int dir, int carrier, int beam, int ant, unsigned int value) {
   int refused = gfh_model_weight_write(state(), dir, carrier, beam, ant, value);
@@ -262,6 +266,10 @@ int gfh_dpi_ul_packet_info(int stream, int index, int *sym_idx, int *section_id,
   *sym_idx = (int)sym;
   *deadline = (int)dl;
   return r;
+}
+
+int gfh_dpi_ul_packet_length(int stream, int index) {
+  return gfh_model_ul_packet_length(state(), stream, index);
 }
 
 int gfh_dpi_ul_packet_frame(int stream, int index, int seq_id, unsigned char *frame) {

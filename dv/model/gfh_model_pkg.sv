@@ -37,6 +37,11 @@ package gfh_model_pkg;
   localparam int M_COMMIT_APPLIED = 1;
   localparam int M_COMMIT_LATE = 2;
 
+  // UL PACKET STATES
+  localparam int M_PKT_QUEUED = 0;
+  localparam int M_PKT_FLUSHED = 1;  // by a time step
+  localparam int M_PKT_OVERSIZE = 2;  // dropped at grant, larger than the bucket
+
   // TIME
   import "DPI-C" function int gfh_dpi_ns_to_cycles(input int ns);
   import "DPI-C" function int gfh_dpi_air_time(input int sym_idx);
@@ -146,6 +151,7 @@ package gfh_model_pkg;
     input int slot
   );
   import "DPI-C" function void gfh_dpi_ul_time(input int now);
+  import "DPI-C" function void gfh_dpi_cfg_bucket(input int bucket_bytes);
 
   // BEAM WEIGHTS
   import "DPI-C" function int gfh_dpi_weight_write(
@@ -286,6 +292,10 @@ package gfh_model_pkg;
     output int num_prb,
     output int width,
     output int deadline
+  );
+  import "DPI-C" function int gfh_dpi_ul_packet_length(
+    input int stream,
+    input int index
   );
   import "DPI-C" function int gfh_dpi_ul_packet_frame(
     input int stream,

@@ -98,8 +98,11 @@ typedef struct {
   int start_prb;
   int num_prb;
   int width;
+  int vlan;   /* tag setting taken at capture start */
+  int length; /* frame bytes, tag and padding included */
   uint32_t deadline;
   int flushed;
+  int oversize; /* dropped at grant, larger than the bucket */
 } ul_pkt_t;
 
 typedef struct {
@@ -136,6 +139,7 @@ struct gfh_model {
   uint32_t ul_guard;
   gfh_eth_t eth;
   int jumbo;
+  uint32_t bucket; /* SHAPER_BUCKET in force */
 
   wstore_t ws[2];
   sect_table_t st[2];
@@ -672,6 +676,15 @@ static void push_packet(gfh_model_t *m, int stream, const ul_pkt_t *p) {
   q->pkt[q->count++] = *p;
 }
 
+/* L of a UL packet: Ethernet header, tag, message header and PRBs, padded to 60 */
+static int frame_length(int vlan, int num_prb, int width) {
+  int length = 14 + 4 * (vlan != 0) + 16 + num_prb * gfh_prb_bytes(width);
+  return length < 60 ? 60 : length;
+}
+
+/* Whole beats the shaper spends on a frame */
+static uint32_t frame_beat_bytes(int length) { return 8u * (((uint32_t)length + 7u) / 8u); }
+
 static cap_t *cap_find(gfh_model_t *m, int carrier, uint32_t sym) {
   int i;
   for (i = 0; i < NCAP; i++)
@@ -706,8 +719,11 @@ static void make_packets(gfh_model_t *m, const cap_t *cp, int count_unfit) {
         p.start_prb = first;
         p.num_prb = left < k ? left : k;
         p.width = cp->width;
+        p.vlan = m->eth.vlan_en;
+        p.length = frame_length(p.vlan, p.num_prb, cp->width);
         p.deadline = gfh_time_add(gfh_air_time(gfh_sym_add(cp->sym, 1)), m->ul_txwin);
         p.flushed = 0;
+        p.oversize = 0;
         push_packet(m, stream, &p);
       }
     }
@@ -735,6 +751,27 @@ static cap_t *capture_start(gfh_model_t *m, int carrier, uint32_t sym) {
   cp->layers = cfg.layers;
   make_packets(m, cp, 1);
   return cp;
+}
+
+/*
+ * Packets whose last PRB has just been captured reach the grant decision. One whose frame, in whole
+ * beats, is larger than the bucket in force is dropped there and counted in TX_DROP_GRANT.
+ */
+static void packets_ready(gfh_model_t *m, const cap_t *cp, int prb) {
+  int l;
+  int i;
+  for (l = 0; l < GFH_NLAYER; l++) {
+    int stream = cp->carrier * GFH_NLAYER + l;
+    pkt_queue_t *q = queue(m, stream);
+    for (i = q->count - 1; i >= 0 && q->pkt[i].sym == cp->sym; i--) {
+      ul_pkt_t *p = &q->pkt[i];
+      if (p->start_prb + p->num_prb - 1 != prb || p->flushed || p->oversize) continue;
+      if (frame_beat_bytes(p->length) > m->bucket) {
+        p->oversize = 1;
+        count_ul(m, stream, GFH_CU_TX_DROP_GRANT, 1);
+      }
+    }
+  }
 }
 
 void gfh_model_ul_rx_beat(gfh_model_t *m, int carrier, uint32_t sym_idx, int beat,
@@ -777,6 +814,7 @@ void gfh_model_ul_rx_beat(gfh_model_t *m, int carrier, uint32_t sym_idx, int bea
   if (sc == GFH_SC - 1) {
     for (l = 0; l < GFH_NLAYER; l++) gfh_compress_prb(cp->width, cp->z[l], cp->bytes[l][prb]);
     cp->done[prb] = 1;
+    packets_ready(m, cp, prb);
   }
 }
 
@@ -826,7 +864,14 @@ int gfh_model_ul_packet_info(gfh_model_t *m, int stream, int index, uint32_t *sy
   *num_prb = p->num_prb;
   *width = p->width;
   *deadline = p->deadline;
+  if (p->oversize) return 2;
   return p->flushed;
+}
+
+int gfh_model_ul_packet_length(gfh_model_t *m, int stream, int index) {
+  pkt_queue_t *q = queue(m, stream);
+  if (index < 0 || index >= q->count) return -1;
+  return q->pkt[index].length;
 }
 
 int gfh_model_ul_packet_frame(gfh_model_t *m, int stream, int index, int seq_id, uint8_t *frame,
@@ -835,6 +880,7 @@ int gfh_model_ul_packet_frame(gfh_model_t *m, int stream, int index, int seq_id,
   ul_pkt_t *p;
   cap_t *cp;
   gfh_hdr_t h;
+  gfh_eth_t eth;
   uint8_t payload[GFH_FRAME_BUF];
   int nb;
   int i;
@@ -865,7 +911,9 @@ int gfh_model_ul_packet_frame(gfh_model_t *m, int stream, int index, int seq_id,
   h.start_prb = (unsigned)p->start_prb;
   h.num_prb = (unsigned)p->num_prb;
   h.width = (unsigned)p->width;
-  return gfh_frame_encode(&m->eth, &h, payload, p->num_prb * nb, frame, frame_size);
+  eth = m->eth;
+  eth.vlan_en = p->vlan;
+  return gfh_frame_encode(&eth, &h, payload, p->num_prb * nb, frame, frame_size);
 }
 
 int gfh_model_ul_find(gfh_model_t *m, int stream, uint32_t sym_idx, int section_id, int start_prb) {
@@ -898,7 +946,8 @@ void gfh_model_ul_flush(gfh_model_t *m) {
   int s;
   int i;
   for (s = 0; s < GFH_NSTREAM; s++)
-    for (i = 0; i < m->pkts[s].count; i++) m->pkts[s].pkt[i].flushed = 1;
+    for (i = 0; i < m->pkts[s].count; i++)
+      if (!m->pkts[s].pkt[i].oversize) m->pkts[s].pkt[i].flushed = 1;
 }
 
 /* RECEIVED FRAMES */
@@ -1042,6 +1091,8 @@ void gfh_model_cfg_eth(gfh_model_t *m, unsigned ethertype, int vlan_en, unsigned
   m->jumbo = jumbo;
 }
 
+void gfh_model_cfg_bucket(gfh_model_t *m, uint32_t bucket_bytes) { m->bucket = bucket_bytes; }
+
 void gfh_model_set_locked(gfh_model_t *m, int locked) { m->locked = locked; }
 
 void gfh_model_hold_sections(gfh_model_t *m, int hold) { m->hold_sections = hold; }
@@ -1059,6 +1110,7 @@ void gfh_model_reset(gfh_model_t *m) {
     m->car[c].old_cfg = m->car[c].new_cfg;
   }
   m->eth.ethertype = GFH_ETHERTYPE_DEFAULT;
+  m->bucket = GFH_BUCKET_DEFAULT;
 }
 
 gfh_model_t *gfh_model_new(void) {

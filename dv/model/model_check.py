@@ -82,6 +82,9 @@ def bind(model):
         "gfh_model_ul_packet_info": ([PTR, INT, INT] + [ctypes.POINTER(U32)] + [ctypes.POINTER(INT)] * 4
                                      + [ctypes.POINTER(U32)], INT),
         "gfh_model_ul_packet_frame": ([PTR, INT, INT, INT, ctypes.POINTER(U8), INT], INT),
+        "gfh_model_ul_packet_length": ([PTR, INT, INT], INT),
+        "gfh_model_ul_remake": ([PTR, INT, U32], None),
+        "gfh_model_cfg_bucket": ([PTR, U32], None),
         "gfh_model_counter": ([PTR, INT], U32),
         "gfh_air_time": ([U32], U32),
         "gfh_cfg_check": ([ctypes.POINTER(U32)], INT),
@@ -599,6 +602,88 @@ def check_ul_unfit(model, m, c):
     c.eq("unfit: drops not flushed", model.gfh_model_counter(m, C_UL_STREAM + CU_TX_DROP_GRANT), 1)
 
 
+def feed_prbs(model, m, rng, carrier, sym, first, last):
+    for prb in range(first, last):
+        for beat in range(24 * prb, 24 * prb + 24):
+            model.gfh_model_ul_rx_beat(m, carrier, sym, beat, (U32 * 4)(*rng.integers(0, 1 << 32, 4).tolist()))
+
+
+def check_ul_bucket(model, m, c, rng):
+    # Packets made at MTU 9,000 meet a bucket cut for 1,500-byte frames when they become ready
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_eth(m, ETHERTYPE, 0, 0, 1, DA, SA)
+    model.gfh_model_cfg_carrier(m, 0, 273, 2, 9, -1)
+    model.gfh_model_cfg_windows(m, 0, 0, 0, OPEN_NS, 0, 20000, 1000)
+    model.gfh_model_set_locked(m, 1)
+    slot, k = 60, 3
+    sym = slot * 14 + k
+    model.gfh_model_cons_slot(m, UL, slot)
+    arrival = (air(model, sym) - 50000) % PERIOD
+    sections = ((0, 1, 0, 100), (0, 2, 100, 100), (0, 3, 200, 73), (1, 4, 0, 53), (1, 5, 53, 53))
+    for stream, section, first, count in sections:
+        for symbol in (k, k + 1):
+            model.gfh_model_section_add(m, UL, stream, slot, symbol, 1, section, first, count, 9, 3, arrival)
+    c.eq("bucket: capture starts", model.gfh_model_ul_rx_first(m, 0, sym, 100), 1)
+    lengths = [[model.gfh_model_ul_packet_length(m, s, i) for i in range(model.gfh_model_ul_packets(m, s))]
+               for s in (0, 1)]
+    c.eq("bucket: frames made at MTU 9,000", lengths, [[2830, 2830, 2074], [1514, 1514]])
+
+    # The first 53-PRB packet is ready before the change, the rest after it
+    feed_prbs(model, m, rng, 0, sym, 0, 53)
+    model.gfh_model_cfg_eth(m, ETHERTYPE, 0, 0, 0, DA, SA)
+    model.gfh_model_cfg_bucket(m, 1512)
+    feed_prbs(model, m, rng, 0, sym, 53, 273)
+    c.eq("bucket: jumbo packets dropped", [packet_flushed(model, m, 0, i) for i in range(3)], [2, 2, 2])
+    c.eq("bucket: packet ready before the change kept", packet_flushed(model, m, 1, 0), 0)
+    c.eq("bucket: packet ready after it dropped", packet_flushed(model, m, 1, 1), 2)
+    drops = lambda: [model.gfh_model_counter(m, C_UL_STREAM + 4 * s + CU_TX_DROP_GRANT) for s in (0, 1)]
+    c.eq("bucket: drops counted", drops(), [3, 1])
+
+    # A frame that fills the bucket in whole beats is not larger than it
+    model.gfh_model_cfg_bucket(m, 1520)
+    c.eq("bucket: next capture starts", model.gfh_model_ul_rx_first(m, 0, sym + 1, 22000), 1)
+    feed_prbs(model, m, rng, 0, sym + 1, 0, 273)
+    c.eq("bucket: 1,514-byte frames at a 1,520-byte bucket",
+         [packet_flushed(model, m, 1, i) for i in range(2, 4)], [0, 0])
+    c.eq("bucket: 73-PRB section at MTU 1,500 split", [model.gfh_model_ul_packet_length(m, 0, i) for i in (7, 8)],
+         [1514, 30 + 20 * 28])
+    c.eq("bucket: no drop at the new MTU", drops(), [3, 1])
+    model.gfh_model_ul_step(m, 50000)
+    c.eq("bucket: a step leaves the drops as they are", (packet_flushed(model, m, 0, 0), packet_flushed(model, m, 0, 3)), (2, 1))
+    c.eq("bucket: drops not counted again", drops(), [3, 1])
+
+
+def check_ul_vlan(model, m, c, rng):
+    # Each carrier-symbol keeps the tag setting of its capture start; the TCI is the one in force
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_eth(m, ETHERTYPE, 1, 0x0123, 0, DA, SA)
+    model.gfh_model_cfg_carrier(m, 0, 10, 1, 9, -1)
+    model.gfh_model_cfg_windows(m, 0, 0, 0, OPEN_NS, 0, 20000, 1000)
+    model.gfh_model_set_locked(m, 1)
+    slot, k = 70, 5
+    sym = slot * 14 + k
+    model.gfh_model_cons_slot(m, UL, slot)
+    arrival = (air(model, sym) - 50000) % PERIOD
+    model.gfh_model_section_add(m, UL, 0, slot, k, 2, 9, 0, 10, 9, 3, arrival)
+    model.gfh_model_ul_rx_first(m, 0, sym, 100)
+    model.gfh_model_cfg_eth(m, ETHERTYPE, 0, 0x0456, 0, DA, SA)
+    feed_prbs(model, m, rng, 0, sym, 0, 10)
+    model.gfh_model_ul_rx_first(m, 0, sym + 1, 22000)
+    feed_prbs(model, m, rng, 0, sym + 1, 0, 10)
+    c.eq("vlan: lengths", [model.gfh_model_ul_packet_length(m, 0, i) for i in range(2)], [314, 310])
+    frame = (U8 * 9216)()
+    n = model.gfh_model_ul_packet_frame(m, 0, 0, 0, frame, 9216)
+    c.eq("vlan: tagged frame with the TCI in force", (n, bytes(frame[12:18])), (314, bytes([0x81, 0, 0x04, 0x56, 0x88, 0xB5])))
+    n = model.gfh_model_ul_packet_frame(m, 0, 1, 1, frame, 9216)
+    c.eq("vlan: untagged frame", (n, bytes(frame[12:14])), (310, bytes([0x88, 0xB5])))
+
+    # A commit that reached the model after the capture start it applies to
+    model.gfh_model_cfg_eth(m, ETHERTYPE, 1, 0x0456, 0, DA, SA)
+    model.gfh_model_ul_remake(m, 0, sym + 1)
+    c.eq("vlan: remade packet tagged, earlier one kept",
+         [model.gfh_model_ul_packet_length(m, 0, i) for i in range(2)], [314, 314])
+
+
 def check_ul_step_window(model, m, c):
     # First beats from N - 4 to N against a step whose first cycle N is 1,000
     model.gfh_model_reset(m)
@@ -693,8 +778,16 @@ def check_config(model, c):
     # Jumbo frames with a tag: k 273, F 1, H 58, largest frame 30 + 4 + 7,644
     jumbo = dict(CAR0=one, ETH_TYPE=0x80000000 | 0x88B5, ETH_MTU=9000)
     c.eq("load and largest frame, jumbo and tagged", load(**jumbo), (431648, 7678))
-    c.eq("bucket at the largest frame", reason(BUCKET=7678, **jumbo), 0)
-    c.eq("bucket one below the largest frame", reason(BUCKET=7677, **jumbo), 9)
+    c.eq("bucket at the largest frame in whole beats", reason(BUCKET=7680, **jumbo), 0)
+    c.eq("bucket one below it", reason(BUCKET=7679, **jumbo), 9)
+    c.eq("bucket at the largest frame itself", reason(BUCKET=7678, **jumbo), 9)
+
+    # 1,514-byte frames at MTU 1,500 take 190 beats, so 1,520 bytes is the least bucket
+    c.eq("largest frame at MTU 1,500", load(CAR0=one)[1], 1514)
+    c.eq("bucket 1,520 for 1,514-byte frames", reason(CAR0=one, BUCKET=1520), 0)
+    c.eq("bucket 1,519 for 1,514-byte frames", reason(CAR0=one, BUCKET=1519), 9)
+    c.eq("bucket 1,514 for 1,514-byte frames", reason(CAR0=one, BUCKET=1514), 9)
+    c.eq("bucket 1,520 for tagged 1,518-byte frames", reason(CAR0=one, BUCKET=1520, ETH_TYPE=0x80000000 | 0x88B5), 0)
 
     # Window limits at the nanosecond that crosses the cycle limit
     c.eq("DL open 209,064 ns (128,448 cycles)", reason(DL_OPEN=209064), 0)
@@ -779,6 +872,8 @@ def main():
         check_step_playing(model, m, c)
         check_uplink(model, m, c, rng)
         check_ul_unfit(model, m, c)
+        check_ul_bucket(model, m, c, rng)
+        check_ul_vlan(model, m, c, rng)
         check_ul_step_window(model, m, c)
         check_replay_disabled(model, m, c)
         check_config(model, c)
