@@ -147,6 +147,7 @@ module gfh_tb_env;
     expect_reason(RSN_NONE, "SHAPER");
     rate_mbps = rate;
     bucket_bytes = bucket;
+    gfh_dpi_cfg_bucket(bucket);
   endtask
 
   // Ethernet group; the commit word is ETH_SA_HI

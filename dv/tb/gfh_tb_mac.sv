@@ -395,6 +395,19 @@ module gfh_tb_mac
     end
   endfunction
 
+  // Restarts the burst check with another bucket, for the intervals that begin now
+  function automatic void burst_restart(int unsigned bucket);
+    /*verilator no_inline_task*/
+    bucket_bytes = bucket;
+    bucket_level = 0.0;
+    last_beat_ps = longint'($time);
+    window_ps = {};
+    window_bytes = {};
+    wire_window_bytes = {};
+    window_sum = 0;
+    wire_window_sum = 0;
+  endfunction
+
   // Totals for the log
   final begin
     $display(
@@ -491,13 +504,22 @@ module gfh_tb_mac
               ));
     for (int k = tx_next_index[stream]; k < index; k++) begin
       info = gfh_dpi_ul_packet_info(stream, k, e_sym, e_sect, e_start, e_num, e_width, e_deadline);
-      if (info == 0) tx_skipped[stream]++;
-      else tx_skipped_flushed[stream]++;
+      if (info == M_PKT_QUEUED) tx_skipped[stream]++;
+      else if (info == M_PKT_FLUSHED) tx_skipped_flushed[stream]++;
     end
     tx_next_index[stream] = index + 1;
     info =
         gfh_dpi_ul_packet_info(stream, index, e_sym, e_sect, e_start, e_num, e_width, e_deadline);
-    if (info == 1) begin
+    if (info == M_PKT_OVERSIZE)
+      tb_fail($sformatf(
+              "stream %0d sent packet %0d, whose %0d-byte frame the model dropped as larger than the bucket",
+              stream,
+              index,
+              gfh_dpi_ul_packet_length(
+                  stream, index
+              )
+              ));
+    if (info == M_PKT_FLUSHED) begin
       tx_sent_flushed++;
       tb_info($sformatf("stream %0d sent packet %0d that was queued at a time step", stream, index
               ));

@@ -469,8 +469,10 @@ module gfh_tb_tests_csr;
               $urandom_range(25000, 1);
           group_word(A_SHAPER_RATE, value, outcome);
         end
-        value = chance(45) ? near(frame_max) : chance(25) ?
-            special[$urandom_range(special.size() - 1, 0)] : $urandom_range(65535, frame_max);
+        // The bound is the largest frame in whole beats, so both it and the frame length are tried
+        value = chance(30) ? near(8 * ((longint'(frame_max) + 7) / 8)) : chance(20) ?
+            near(frame_max) : chance(25) ? special[$urandom_range(special.size() - 1, 0)] :
+            $urandom_range(65535, frame_max);
         if (committed) group_word(A_SHAPER_BUCKET, value, outcome);
       end
 
