@@ -72,11 +72,14 @@ Counters that the model predicts are compared after each test. ``TIME_STEP``, ``
 ``UNDERRUN`` and ``ING_DROP`` are compared with the testbench's own count of what it sent.
 The model also counts the UL sections that do not fit the configuration their capture took, in
 ``TX_DROP_GRANT``, and the radio RX packets that it discards or is told were discarded, in
-``UL_SYM_DISCARD``. It does not predict the drops at grant or every discard of the block (a packet
-after a core reset, for example), so the tests that reach these cases compare the two counters
-themselves. ``STEP_DISCARD`` is compared with the model's packets that a step flushed and that
-never left. When the MAC holds frames across a forward step, some of those are dropped at release
-instead, so ``ul_step_frames`` compares them with ``STEP_DISCARD`` and ``TX_DROP_RELEASE`` together.
+``UL_SYM_DISCARD``. It counts a packet whose frame in whole beats is larger than the bucket in
+``TX_DROP_GRANT`` as well, judged when the packet's last PRB is captured, so a test that shrinks the
+bucket does it before such packets are ready. It does not predict the drops of the window check or
+every discard of the block (a packet after a core reset, for example), so the tests that reach these
+cases compare the two counters themselves. ``STEP_DISCARD`` is compared with the model's packets that
+a step flushed and that never left. When the MAC holds frames across a forward step, some of those
+are dropped at release instead, so ``ul_step_frames`` compares them with ``STEP_DISCARD`` and
+``TX_DROP_RELEASE`` together.
 
 Tests
 -----
@@ -662,6 +665,32 @@ Tests
        cycle, and every frame at the MAC port is exact with the model, so packets made before a
        change keep their split.
      - interface specification "Packets" and "Where requests meet" (``ETH_MTU`` change against a
+       capture start)
+   * - ``ul_bucket_oversize``
+     - Both carriers at 273 PRBs, 4 layers and 9 bits, MTU 9,000 and a 20,000 Mb/s shaper with an
+       18,000-byte bucket. Stream 0 has three sections of 73 to 100 PRBs and the other streams
+       sections of 53 PRBs, over 3 symbols. The first symbol leaves whole, with 3 jumbo frames.
+       Just after the first radio RX beat of the second, the MTU becomes 1,500 and
+       ``SHAPER_BUCKET`` is written with 1,519 bytes, refused for ``BUCKET`` because 1,514-byte
+       frames take 1,520 bytes of whole beats, and then with 1,520. Stream 0's packets of that
+       symbol were made at 9,000 bytes. Each is dropped when it reaches its grant, as the model
+       says, and 2,000 cycles after the symbol's last PRB ``TX_DROP_GRANT`` matches the model and
+       ``IRQ_STATUS.TX_DROP`` is set. Every other frame leaves exact, 1,514-byte frames included,
+       each symbol completes within 30 us of its last RE, and the burst check restarts at the change
+       with the new bucket.
+     - interface specification "Packets" and "Where requests meet" (bucket below a waiting frame),
+       ``BUCKET`` in whole beats
+   * - ``ul_vlan_change``
+     - Both carriers at 273 PRBs, 1 layer and 9 bits with a full-band section over 13 symbols, and
+       a 3,700 Mb/s shaper with a 1,600-byte bucket, so that carrier 0's packets still wait for
+       tokens when carrier 1's capture starts. Before each capture after the first, an
+       ``ETH_SA_HI`` write flips ``vlan_en``, five times each way, with ``PREADY`` in the cycle of
+       carrier 1's first radio RX beat, one cycle either side, 2,000 cycles before it or 3,000
+       after it, and twice against carrier 0's first beat. Each carrier-symbol's packets in the
+       model carry the tag exactly when the setting in force at its first beat is on, with the
+       length that follows, and every frame at the MAC port is exact with the model and within the
+       burst bound.
+     - interface specification "Packets" and "Where requests meet" (``vlan_en`` change against a
        capture start)
    * - ``probe_reset_mix``
      - Carrier 0 at 273 PRBs, 2 layers and 9 bits and carrier 1 at 120 PRBs, 2 layers and 12 bits,
@@ -1351,7 +1380,8 @@ means that no top-level test checks the item, and the last column then says what
    * - Transmit scheduler: EDF across streams and sections, MTU split, shaper, late packets dropped
        and counted
      - ``ul_two_carriers``, ``ul_mtu_split``, ``ul_jumbo``, ``ul_shaper``, ``ul_window_drop``,
-       ``ul_mac_stall``, ``ul_small_stall``, ``cov_ul_stall_drops``, ``ul_edf_order``
+       ``ul_mac_stall``, ``ul_small_stall``, ``cov_ul_stall_drops``, ``ul_edf_order``,
+       ``ul_bucket_oversize``
      - ``make test``. EDF order across streams is checked by the MAC model in every test: no UL
        frame follows one of a later symbol. Every packet of symbol n is captured before any of
        symbol n + 1 and has the earlier deadline, and the egress store releases frames in order.
@@ -1359,7 +1389,7 @@ means that no top-level test checks the item, and the last column then says what
        ``ul_edf_order`` makes both symbols wait together behind a MAC stall
    * - Egress: header builder, crossing FIFO
      - ``ul_basic``, ``eth_vlan``, ``ul_slot_fields``, ``ul_small_frames_no_gap``,
-       ``reset_mac_traffic``, ``reset_core_traffic``, ``cov_mac_reset_tx``
+       ``reset_mac_traffic``, ``reset_core_traffic``, ``cov_mac_reset_tx``, ``ul_vlan_change``
      - ``make test``
    * - CSR block: APB4 registers, counters, interrupts
      - ``csr_reset_values``, ``csr_apb_errors``, ``csr_random``, ``csr_access_bound``,

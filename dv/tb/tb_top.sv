@@ -209,6 +209,8 @@ module tb_top;
   gfh_tb_tests_probe u_tests_probe ();
   gfh_tb_tests_ul_step_lists u_tests_ul_step_lists ();
   gfh_tb_tests_ul_mtu u_tests_ul_mtu ();
+  gfh_tb_tests_ul_bucket u_tests_ul_bucket ();
+  gfh_tb_tests_ul_vlan u_tests_ul_vlan ();
   gfh_tb_tests_capture_step u_tests_capture_step ();
   gfh_tb_tests_ul_step_frames u_tests_ul_step_frames ();
 `ifdef GFH_COVERAGE
@@ -361,6 +363,8 @@ module tb_top;
       "dl_accepted_cut": u_tests_accepted_cut.dl_accepted_cut();
       "ul_step_unread_lists": u_tests_ul_step_lists.ul_step_unread_lists();
       "ul_mtu_change": u_tests_ul_mtu.ul_mtu_change();
+      "ul_bucket_oversize": u_tests_ul_bucket.ul_bucket_oversize();
+      "ul_vlan_change": u_tests_ul_vlan.ul_vlan_change();
       "dl_step_queued_walk": u_tests_step_head.dl_step_queued_walk();
       "dl_step_head_window": u_tests_step_head.dl_step_head_window();
       "dl_step_back_early": u_tests_step_head.dl_step_back_early();
