@@ -213,6 +213,7 @@ module gfh_tb_tests_ul_bucket;
     end
     if (drop_count(0) != 3)
       wrong = {wrong, $sformatf(" the model drops %0d packets of stream 0, expected 3;", drop_count(0))};
+    if (wrong != "") tb_fail({"bucket below waiting jumbo frames:", wrong});
 
     tb_top.u_tests_ul.finish(first + NUM_SYM - 1);
     for (int s = 0; s < NSTREAM; s++)
@@ -232,10 +233,9 @@ module gfh_tb_tests_ul_bucket;
               real'(completion) / 614.4
               ));
       if (completion > COMPLETION_MAX)
-        wrong = {wrong, $sformatf(" symbol %0d completed %0d cycles after its last RE;", first + i,
-                                  completion)};
+        tb_fail($sformatf("symbol %0d completed %0d cycles after its last RE, over 30 us", first + i,
+                          completion));
     end
-    if (wrong != "") tb_fail({"bucket below waiting jumbo frames:", wrong});
   endtask
 
 endmodule
