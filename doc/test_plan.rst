@@ -677,7 +677,10 @@ Tests
        says, and 2,000 cycles after the symbol's last PRB ``TX_DROP_GRANT`` matches the model and
        ``IRQ_STATUS.TX_DROP`` is set. Every other frame leaves exact, 1,514-byte frames included,
        each symbol completes within 30 us of its last RE, and the burst check restarts at the change
-       with the new bucket.
+       with the new bucket. In a later symbol, at MTU 9,000 with a 7,680-byte bucket, streams 0 and
+       1 each have one 7,674-byte frame ready with the symbol's last PRB. Once one has started at the
+       MAC port, the MTU becomes 1,500 and the bucket 1,520 bytes while the other waits at the head
+       for tokens. It must be dropped within 300 cycles, counted as the model says.
      - interface specification "Packets" and "Where requests meet" (bucket below a waiting frame),
        ``BUCKET`` in whole beats
    * - ``ul_vlan_change``

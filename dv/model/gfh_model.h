@@ -309,8 +309,8 @@ void gfh_model_cfg_eth(gfh_model_t *m, unsigned ethertype, int vlan_en, unsigned
  * SHAPER_BUCKET in force from now on. A packet meets it when its last PRB is captured, which the
  * model takes as its grant decision, and is dropped there and counted in TX_DROP_GRANT when its
  * frame in whole beats, 8 x ceil(L / 8), is larger. The model cannot place the grant of a packet
- * that is ready and waits for tokens or for its turn, so a test keeps the bucket changes away from
- * such packets.
+ * that is ready and waits for tokens or for its turn, so a test that changes the bucket while one
+ * waits names it through gfh_model_ul_meet_bucket.
  */
 void gfh_model_cfg_bucket(gfh_model_t *m, uint32_t bucket_bytes);
 /* Moves the consumer of a direction's section table to a slot. Play-out and capture also do it. */
@@ -429,6 +429,11 @@ int gfh_model_ul_packets(gfh_model_t *m, int stream);
 int gfh_model_ul_packet_info(gfh_model_t *m, int stream, int index, uint32_t *sym_idx,
                              int *section_id, int *start_prb, int *num_prb, int *width,
                              uint32_t *deadline);
+/*
+ * A ready packet that waits at the head of the deadline order, not yet granted, meets the bucket in
+ * force, as after a bucket change. Returns 1 when it is dropped and counted in TX_DROP_GRANT.
+ */
+int gfh_model_ul_meet_bucket(gfh_model_t *m, int stream, int index);
 /* Frame length L of a packet, with the tag setting it was made with, or -1 for no such packet. */
 int gfh_model_ul_packet_length(gfh_model_t *m, int stream, int index);
 /* Expected egress frame with a given sequence ID. Returns its length, -1 if not all PRBs captured. */

@@ -268,6 +268,10 @@ int gfh_dpi_ul_packet_info(int stream, int index, int *sym_idx, int *section_id,
   return r;
 }
 
+int gfh_dpi_ul_meet_bucket(int stream, int index) {
+  return gfh_model_ul_meet_bucket(state(), stream, index);
+}
+
 int gfh_dpi_ul_packet_length(int stream, int index) {
   return gfh_model_ul_packet_length(state(), stream, index);
 }

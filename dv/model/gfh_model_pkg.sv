@@ -293,6 +293,10 @@ package gfh_model_pkg;
     output int width,
     output int deadline
   );
+  import "DPI-C" function int gfh_dpi_ul_meet_bucket(
+    input int stream,
+    input int index
+  );
   import "DPI-C" function int gfh_dpi_ul_packet_length(
     input int stream,
     input int index

@@ -868,6 +868,23 @@ int gfh_model_ul_packet_info(gfh_model_t *m, int stream, int index, uint32_t *sy
   return p->flushed;
 }
 
+int gfh_model_ul_meet_bucket(gfh_model_t *m, int stream, int index) {
+  pkt_queue_t *q = queue(m, stream);
+  ul_pkt_t *p;
+  cap_t *cp;
+  int i;
+  if (index < 0 || index >= q->count) return 0;
+  p = &q->pkt[index];
+  cp = cap_find(m, p->carrier, p->sym);
+  if (!cp || p->flushed || p->oversize) return 0;
+  for (i = p->start_prb; i < p->start_prb + p->num_prb; i++)
+    if (!cp->done[i]) return 0;
+  if (frame_beat_bytes(p->length) <= m->bucket) return 0;
+  p->oversize = 1;
+  count_ul(m, stream, GFH_CU_TX_DROP_GRANT, 1);
+  return 1;
+}
+
 int gfh_model_ul_packet_length(gfh_model_t *m, int stream, int index) {
   pkt_queue_t *q = queue(m, stream);
   if (index < 0 || index >= q->count) return -1;

@@ -85,6 +85,7 @@ def bind(model):
         "gfh_model_ul_packet_length": ([PTR, INT, INT], INT),
         "gfh_model_ul_remake": ([PTR, INT, U32], None),
         "gfh_model_cfg_bucket": ([PTR, U32], None),
+        "gfh_model_ul_meet_bucket": ([PTR, INT, INT], INT),
         "gfh_model_counter": ([PTR, INT], U32),
         "gfh_air_time": ([U32], U32),
         "gfh_cfg_check": ([ctypes.POINTER(U32)], INT),
@@ -648,9 +649,15 @@ def check_ul_bucket(model, m, c, rng):
     c.eq("bucket: 73-PRB section at MTU 1,500 split", [model.gfh_model_ul_packet_length(m, 0, i) for i in (7, 8)],
          [1514, 30 + 20 * 28])
     c.eq("bucket: no drop at the new MTU", drops(), [3, 1])
+    # A ready packet at the head waiting for tokens meets a smaller bucket at once
+    c.eq("bucket: ready packet within the bucket kept", model.gfh_model_ul_meet_bucket(m, 1, 3), 0)
+    model.gfh_model_cfg_bucket(m, 1512)
+    c.eq("bucket: waiting packet dropped", model.gfh_model_ul_meet_bucket(m, 1, 3), 1)
+    c.eq("bucket: and only once", model.gfh_model_ul_meet_bucket(m, 1, 3), 0)
+    c.eq("bucket: waiting drop counted", drops(), [3, 2])
     model.gfh_model_ul_step(m, 50000)
     c.eq("bucket: a step leaves the drops as they are", (packet_flushed(model, m, 0, 0), packet_flushed(model, m, 0, 3)), (2, 1))
-    c.eq("bucket: drops not counted again", drops(), [3, 1])
+    c.eq("bucket: drops not counted again", drops(), [3, 2])
 
 
 def check_ul_vlan(model, m, c, rng):

@@ -25,7 +25,33 @@ module gfh_tb_tests_ul_bucket;
       6, 106, 53, 6, 159, 53, 7, 220, 53, 7, 0, 53
   };
 
+  localparam int HEAD_NUM = 10;  // symbol in the slot of the second part
+  localparam int JUMBO_BUCKET = 7680;  // the least bucket at MTU 9,000 and 9 bits
+  localparam int HEAD_CHANGE_MAX = 1200;  // cycles after the first jumbo frame starts at the port
+  localparam int HEAD_DROP_WAIT = 300;
+
   longint first_beat_at[NCARRIER][16];
+
+  // FRAMES STARTED ON MAC TX: the core cycle and stream of the last one, from the header's second
+  // byte in the second beat of an untagged frame
+  longint mac_start_cyc;
+  int mac_start_stream = -1;
+
+  task automatic mac_monitor();
+    int beat;
+    /*verilator no_inline_task*/
+    beat = 0;
+    forever begin
+      @(posedge tb_top.mac_clk);
+      if (tb_top.mac_tx_tvalid === 1'b1 && tb_top.mac_tx_tready === 1'b1) begin
+        if (beat == 1) begin
+          mac_start_stream = int'(tb_top.mac_tx_tdata[58:56]);
+          mac_start_cyc = cyc_now();
+        end
+        beat = tb_top.mac_tx_tlast === 1'b1 ? 0 : beat + 1;
+      end
+    end
+  endtask
 
   task automatic rx_monitor();
     bit in_packet;
@@ -126,6 +152,7 @@ module gfh_tb_tests_ul_bucket;
     tb_top.u_phy.ul_active = 1;
     fork
       rx_monitor();
+      mac_monitor();
     join_none
 
     // The largest frame at MTU 1,500 and 9 bits, and the least bucket in whole beats
@@ -236,6 +263,100 @@ module gfh_tb_tests_ul_bucket;
         tb_fail($sformatf("symbol %0d completed %0d cycles after its last RE, over 30 us", first + i,
                           completion));
     end
+    head_wait(SLOT * 14 + HEAD_NUM, smallest);
+  endtask
+
+  // A JUMBO FRAME THAT WAITS FOR TOKENS AT THE HEAD
+  // The bucket goes back to 7,680 bytes and the MTU to 9,000. Streams 0 and 1 each send a
+  // 273-PRB frame of 7,674 bytes, both ready with the symbol's last PRB. One is granted, and the
+  // other waits at the head for about 3 us of tokens. Once the first has started at the MAC port,
+  // the MTU becomes 1,500 and the bucket 1,520 bytes. The waiting frame is then dropped at once.
+  task automatic head_wait(int sym, int smallest);
+    int outcome;
+    int waiting;
+    int index;
+    int drops;
+    longint strobe;
+    longint started;
+    longint value;
+    logic [31:0] irq;
+    string wrong;
+    /*verilator no_inline_task*/
+    wrong = "";
+    checked_write(A_SHAPER_BUCKET, JUMBO_BUCKET, outcome, wrong);
+    if (outcome != int'(RSN_NONE))
+      tb_fail($sformatf("model outcome %0d for a %0d-byte bucket", outcome, JUMBO_BUCKET));
+    bucket_bytes = JUMBO_BUCKET;
+    gfh_dpi_cfg_bucket(JUMBO_BUCKET);
+    tb_top.u_mac.burst_restart(JUMBO_BUCKET);
+    tb_top.u_env.reg_write(A_ETH_MTU, 9000);
+    follow(A_ETH_MTU, 9000);
+    tb_top.u_env.reg_write(A_ETH_SA_HI, {16'h0, src_mac[47:32]});
+    outcome = gfh_dpi_cfg_write(A_ETH_SA_HI, {16'h0, src_mac[47:32]}, 1,
+                                slot_of_sym(sym_at(now_tb())));
+    tb_top.u_env.expect_reason(outcome, "ETH commit of MTU 9,000");
+    if (outcome != int'(RSN_NONE)) tb_fail("the model rejects MTU 9,000");
+    jumbo = 1;
+    model_cfg_eth();
+    tb_top.u_env.reg_write(A_ETH_MTU, 1500);
+    follow(A_ETH_MTU, 1500);
+    tb_top.u_tests_ul.wait_ul_open(sym);
+    for (int s = 0; s < 2; s++)
+      tb_top.u_env.send_cplane(M_UL, 0, s, SLOT, HEAD_NUM, 1, 40 + s, 0, PRBS, BEAM);
+    tb_top.u_env.reg_write(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // The change once the first frame has started
+    tb_top.u_env.wait_now(tadd(air_of(sym + 1), P - 1000));
+    strobe = cyc_of(air_of(sym + 1), cyc_now());
+    while (first_beat_at[0][HEAD_NUM] < strobe) @(posedge tb_top.clk);
+    while (mac_start_cyc < first_beat_at[0][HEAD_NUM] + PRBS * BEATS_PER_PRB)
+      @(posedge tb_top.clk);
+    started = mac_start_cyc;
+    waiting = mac_start_stream == 0 ? 1 : 0;
+    if (mac_start_stream > 1)
+      tb_fail($sformatf("stream %0d frame at the MAC port, expected stream 0 or 1", mac_start_stream));
+    tb_top.u_env.reg_write(A_ETH_SA_HI, {16'h0, src_mac[47:32]});
+    outcome = gfh_dpi_cfg_write(A_ETH_SA_HI, {16'h0, src_mac[47:32]}, 1,
+                                slot_of_sym(sym_at(now_tb())));
+    tb_top.u_env.expect_reason(outcome, "ETH commit of MTU 1,500");
+    jumbo = 0;
+    model_cfg_eth();
+    checked_write(A_SHAPER_BUCKET, smallest, outcome, wrong);
+    if (outcome != int'(RSN_NONE))
+      tb_fail($sformatf("model outcome %0d for a %0d-byte bucket", outcome, smallest));
+    gfh_dpi_cfg_bucket(smallest);
+    index = gfh_dpi_ul_find(waiting, sym, 40 + waiting, 0);
+    if (gfh_dpi_ul_meet_bucket(waiting, index) != 1)
+      tb_fail($sformatf("the model keeps the waiting packet of stream %0d", waiting));
+    tb_info($sformatf(
+            "stream %0d frame started, bucket %0d bytes %0d cycles later, stream %0d waiting",
+            1 - waiting,
+            smallest,
+            cyc_now() - started,
+            waiting
+            ));
+    if (cyc_now() - started > HEAD_CHANGE_MAX)
+      tb_fail("the change came after the waiting frame could have had its tokens");
+
+    // Dropped at once, and the granted frame leaves whole
+    tb_top.u_env.wait_cycles(HEAD_DROP_WAIT);
+    tb_top.u_env.reg_read(A_IRQ_STATUS, irq);
+    if (!irq[IRQ_TX_DROP]) wrong = {wrong, " IRQ_STATUS.TX_DROP not set by the drop;"};
+    for (int s = 0; s < 2; s++) begin
+      tb_top.u_env.counter(C_UL_STREAM + 4 * s + CU_TX_DROP_GRANT, value);
+      if (value != drop_count(s))
+        wrong = {wrong, $sformatf(" stream %0d TX_DROP_GRANT %0d, model %0d, %0d cycles after the change;",
+                                  s, value, drop_count(s), HEAD_DROP_WAIT)};
+    end
+    if (wrong != "") tb_fail({"bucket below a frame waiting for tokens:", wrong});
+    drops = tb_top.u_mac.tx_jumbo_frames;
+    while (tb_top.u_mac.tx_jumbo_frames == drops && cyc_now() < started + 3000)
+      @(posedge tb_top.clk);
+    if (tb_top.u_mac.tx_jumbo_frames != drops + 1)
+      tb_fail("the granted jumbo frame did not complete");
+    // The burst check takes the new bucket once the frame granted under the old one has left
+    tb_top.u_mac.burst_restart(smallest);
+    tb_top.u_tests_ul.finish(sym);
   endtask
 
 endmodule
