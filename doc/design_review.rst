@@ -311,3 +311,44 @@ shows that the behaviour holds.
        passed clock-tree synthesis and the egress passed every check. The beamformer glue and the
        play-out still fail and are listed.
      - ``make pnr``
+   * - A ``SHAPER_BUCKET`` written below a frame that already waited (jumbo frames queued before an
+       ``ETH_MTU`` change to 1,500 bytes) left that frame without tokens at the head of the deadline
+       order, so every stream waited until it was dropped late.
+     - high
+     - A packet whose frame in whole beats is larger than the bucket is dropped at the grant decision
+       and counted in ``TX_DROP_GRANT`` with ``IRQ_STATUS.TX_DROP``, and the packets behind it go on.
+     - ``ul_bucket_oversize``
+   * - The ``BUCKET`` check compared the bucket with the largest frame unrounded, while the shaper
+       spends whole beats, so a bucket of 1,514 to 1,519 bytes was accepted with 1,514-byte frames,
+       none of which could ever be granted.
+     - medium
+     - The check refuses a bucket below 8 × ceil(frame_max / 8).
+     - ``ul_bucket_oversize`` (1,519 refused, 1,520 accepted), ``csr_random``
+   * - The transmit queue read ``vlan_en`` when a packet left it, so a packet made before a change was
+       paced and deadline-checked 4 bytes away from the frame that the egress built.
+     - medium
+     - Capture takes ``vlan_en`` with the MTU and the carrier settings, and each packet carries it to
+       the queue, the shaper, both window checks and the frame builder.
+     - ``ul_vlan_change``
+   * - No test sent a UL frame across a forward time step past its deadline while it waited in the
+       transmit queue, the egress store or the crossing FIFO, and the specification gave no way to
+       tell at the ports which frames the egress had released before the step.
+     - medium
+     - The specification bounds the release through the first beat on MAC TX (R = 430 core cycles),
+       and the window check at the MAC port judges a frame in the time it was released in. No RTL
+       change was needed.
+     - ``ul_step_frames``
+   * - The glue runs of the beamformer and combiner held the operand skew lines between their ports
+       and sixteen ``gfh_cmac`` parts, and their sparse clock trees reached those flops late, so
+       hold repair ran out or the nets into one part missed setup.
+     - medium
+     - Each unit is four identical chain modules (``gfh_bf_chain``, ``gfh_comb_chain``) that register
+       their inputs and outputs and hold their own skew lines, so the glue has no flop between a
+       port and a part. Function, latency and rounding are unchanged.
+     - ``bf``, ``comb``, ``dl_basic``, ``ul_basic``, ``full_load``, ``make synth``
+   * - The register-file macros of a section lane with their 6 µm halos took more than the core at
+       40 % utilization, so the macro placer stopped.
+     - low
+     - The DL lane is laid out at 20 %, and the UL lane at 30 % with 3 µm halos to keep its detailed
+       routing within the build machine's memory.
+     - ``make pnr``
