@@ -43,9 +43,8 @@ $(foreach unit,$(SYNTH_UNITS),$(call netlist,$(unit))):
 # TOP-LEVEL TEST ON THE NETLIST
 # Verilator could not inline several unit netlists in one build here, so each netlist is verilated
 # on its own as a hierarchical block. With GATE_WHOLE = 1 the glue netlist of gfh_top and every unit
-# netlist replace the RTL. Otherwise the units of GATE_UNITS run as netlists under the RTL top, and
-# the two parameterized units stay RTL, because a netlist takes no parameters. The coverage module
-# of the testbench looks into the RTL hierarchy and is left out.
+# netlist replace the RTL. Otherwise the units of GATE_UNITS run as netlists under the RTL top. The
+# coverage module of the testbench looks into the RTL hierarchy and is left out.
 GATE_WHOLE ?= 0
 GATE_UNITS ?= gfh_time_base gfh_csr gfh_ingress gfh_bfp_decomp gfh_dl_beamformer gfh_ul_combiner \
 	gfh_playout gfh_egress gfh_tx_sched
@@ -58,9 +57,35 @@ GATE_BLOCKS := $(SYNTH_UNITS)
 GATE_DUT := $(filter %_pkg.sv,$(RTL_FILES)) $(GATE_NETLISTS)
 else
 GATE_BLOCKS := $(GATE_UNITS)
+GATE_VARIANTS := $(filter $(TOP_VARIANTS),$(GATE_UNITS))
 UNIT_RTL := $(shell grep -l -E '^module ($(subst $(space),|,$(strip $(GATE_UNITS))))\b' $(RTL_FILES))
-GATE_DUT := $(filter-out $(UNIT_RTL),$(RTL_FILES)) $(foreach unit,$(GATE_UNITS),$(call netlist,$(unit)))
+GATE_DUT := $(filter-out $(UNIT_RTL),$(RTL_FILES)) \
+	$(foreach unit,$(filter-out $(GATE_VARIANTS),$(GATE_UNITS)),$(call netlist,$(unit))) \
+	$(foreach unit,$(GATE_VARIANTS),$(GATE_DIR)/net/$(unit).v)
 endif
+
+# PARAMETERIZED UNITS
+# Both instances of the section table, or of the weight store, must be netlists together, because
+# the RTL and the netlist of the first run share one module name. The top is then copied with their
+# parameter lists removed and the instance of the second run renamed, as in the glue netlist.
+variant_base = $(patsubst %_dl,%,$(patsubst %_ul,%,$(1)))
+VARIANT_INSTANCE_gfh_sect_table_dl := u_dl_sect_table
+VARIANT_INSTANCE_gfh_weight_store_ul := u_ul_weights
+variant_edits = -e 's/$(call variant_base,$(1)) $(BOX_PARAMS)(\s*$(VARIANT_INSTANCE_$(1)) \()/$(1)$$1/;' \
+	-e 's/($(call variant_base,$(1))) $(BOX_PARAMS)(\s*u_\w+ \()/$$1$$2/;'
+$(foreach unit,$(TOP_VARIANTS),$(if $(filter 1,$(words $(filter $(unit) $(call variant_base,$(unit)),\
+	$(GATE_UNITS)))),$(error $(unit) and $(call variant_base,$(unit)) must be netlists together)))
+
+ifneq ($(GATE_VARIANTS),)
+TOP_RTL := $(filter %/gfh_top.sv,$(GATE_DUT))
+GATE_DUT := $(filter-out $(TOP_RTL),$(GATE_DUT)) $(GATE_DIR)/top/gfh_top.sv
+
+$(GATE_DIR)/top/gfh_top.sv: $(TOP_RTL) FORCE
+	mkdir -p $(dir $@)
+	perl -0p $(foreach unit,$(GATE_VARIANTS),$(call variant_edits,$(unit))) $(TOP_RTL) > $@.new
+	cmp -s $@.new $@ || mv $@.new $@
+endif
+
 GATE_TB := dv/model/gfh_model_pkg.sv $(wildcard dv/tb/*_pkg.sv) \
 	$(filter-out $(wildcard dv/tb/*_pkg.sv) dv/tb/gfh_tb_cover.sv,$(wildcard dv/tb/*.sv))
 GATE_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
