@@ -103,10 +103,13 @@ table:
 
 They carry the downlink from the MAC through the decompressor, and from the play-out scheduler through
 the beamformer to the radio, and the uplink from the radio through the combiner and from the transmit
-scheduler to the MAC. The section tables and weight stores must stay RTL in this build, because the
-top sets their parameters and a netlist takes none. The jitter buffer and uplink capture can be added
-to ``GATE_UNITS`` but were not tried. The testbench is unchanged except that the coverage module,
-which looks into the RTL hierarchy, is left out. Runs start from random state as in ``make test``.
+scheduler to the MAC. Any other unit can be added to ``GATE_UNITS``, or given in its place. The
+section table and the weight store are each instantiated twice with different parameters, which a
+netlist does not take, so the two runs of each go into ``GATE_UNITS`` together. The build then uses a
+copy of ``gfh_top.sv`` whose two instances have no parameter list and whose second instance takes the
+renamed netlist (``gfh_sect_table_dl`` or ``gfh_weight_store_ul``), as the glue netlist does. The
+testbench is unchanged except that the coverage module, which looks into the RTL hierarchy, is left
+out. Runs start from random state as in ``make test``.
 ``make gate`` runs ``dl_basic`` and ``ul_basic`` (``GATE_TESTS``), so that both directions pass
 through netlists, and both compare every output with the C model.
 
@@ -148,6 +151,60 @@ The build took 30 min 51 s on one job from an empty folder, with at most 3.5 GB 
 two tests then ran one after another, so ``make gate-test`` took 37 min 55 s in all. On the RTL of
 commit 4dc6cfd the same tests took 155.0 s and 231.4 s of processor time, and the build took
 21 min 56 s on two jobs with at most 3.9 GB in one process. Wall times are from a shared machine with other builds beside them.
+
+The other six units
+-------------------
+
+The six units that the default build keeps as RTL ran as netlists in four more builds, each with
+``GATE_UNITS`` set to one unit or one pair and the other units as RTL. Each build ran ``dl_basic``
+and ``ul_basic`` on their seeds through the ``gate-test`` target of ``syn/gate.mk`` (for example
+``make -f syn/gate.mk JOBS=2 GATE_UNITS="gfh_dl_jb" gate-test``). The netlists come from ``make
+synth`` on the commit given, which is also the commit of the RTL around them. The section tables, jitter buffer and weight stores gave the cells and slacks of
+the synthesis note again. The UL capture, which has since taken the MTU and the tag setting at each
+capture start, gave 108,562 cells and 457.3 ps of setup slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlists
+     - Commit
+     - ``dl_basic``
+     - ``ul_basic``
+     - Build time
+     - Peak memory of the build
+   * - ``gfh_sect_table``, ``gfh_sect_table_dl``
+     - 156cc9e
+     - passes (62.4 s)
+     - passes (77.6 s)
+     - 13 min 50 s
+     - 2.8 GB
+   * - ``gfh_weight_store``, ``gfh_weight_store_ul``
+     - 156cc9e
+     - passes (26.8 s)
+     - passes (40.3 s)
+     - 6 min 43 s
+     - 1.3 GB
+   * - ``gfh_dl_jb``
+     - 156cc9e
+     - passes (61.6 s)
+     - passes (60.9 s)
+     - 22 min 27 s
+     - 7.5 GB
+   * - ``gfh_ul_capture``
+     - e1efc61
+     - passes (18.6 s)
+     - passes (27.0 s)
+     - 7 min 35 s
+     - 2.1 GB
+
+Test times are processor time. Build times are wall time on a machine shared with layout runs and
+other builds, and peak memory is that of the largest single process. The jitter
+buffer build needed 7.5 GB in one process, far more than the other blocks, so it should not run
+beside another large build. Both tests write random weights and commit them before the first slot,
+so the weight store netlists took APB writes, a commit and the reads of the beamformer and combiner.
+The RTL of commit e1efc61 has the tag setting in the capture configuration and the beamformer and
+combiner built from chain modules. No fault was found. The X check of the whole
+netlist was not run on these commits.
 
 Whole netlist in Verilator
 --------------------------
@@ -228,8 +285,8 @@ Not run
 
 - The whole netlist in Verilator (above). Icarus runs it at about one core cycle per second (282 core
   cycles in 4 min 51 s from X), so a top-level test there would take more than a day.
-- No top-level test ran with the section tables, jitter buffer, weight stores or uplink capture as
-  netlists. They took part in the X check only.
+- No build had all 15 unit netlists under the testbench at once. Every unit has passed both tests
+  as a netlist, nine of them together and the other six in the four builds of "The other six units".
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
 - No timing was simulated. The netlists have no delays, and no SDF was annotated.
 - The X check covers the start from power-up only, with both resets together.

@@ -217,6 +217,9 @@ at least half its processor time, and the older 2-core runs above already used 1
   verilated on its own as a hierarchical block, and both pass on the RTL of commit f0e1d72. The X
   check of the whole netlist of that RTL in Icarus passes: every control output is known after a
   reset from X. Earlier runs of both checks found two RTL faults, now fixed (`doc/gate_level.rst`).
+  The other six units (both section tables, the jitter buffer, both weight stores and the UL capture)
+  passed both tests as netlists in four further builds, one unit or pair per build, on commits
+  156cc9e and e1efc61 (UL capture). The X check was not run on those commits.
 
 ## Known issues
 
@@ -259,8 +262,8 @@ at least half its processor time, and the older 2-core runs above already used 1
   inputs, on nets that fan out unbuffered to the eight lanes. Placement buffers such nets, but no
   layout has shown it yet.
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
-- The gate-level top-level tests run 9 of the 15 units as netlists. The whole netlist under the
-  testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
+- The gate-level top-level tests run at most 9 of the 15 units as netlists in one build. The whole
+  netlist under the testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
   cells in every block run, and its first step alone passed 8.7 GB beside the layout runs, while a
   flat build had earlier stopped in module inlining at 9.9 GB (`doc/gate_level.rst`).
 - No test makes a UL section meet a capture whose configuration it does not fit, because the
