@@ -157,9 +157,10 @@ Results
 -------
 
 The figures below are from ``make synth`` on the RTL of commit f0e1d72, except those of the
-beamformer and combiner, which are from commit ad821d5, and those of ``gfh_tx_sched`` and
-``gfh_egress``, which are from commit 73dc99a. Each run was made on the commit given here, and the
-files of its unit did not change between that commit and the one of its row.
+beamformer and combiner, which are from commit ad821d5, those of ``gfh_tx_sched`` and
+``gfh_egress``, which are from commit 73dc99a, and that of ``gfh_ul_capture``, from commit
+e1efc61. Each run was made on the commit given here, and the files of its unit did not change
+between that commit and the one of its row.
 The package ``gfh_pkg`` gained two types after commit 509e1d6 (the capture configuration and the MTU
 bit of a queued UL section), which only the UL capture, the transmit scheduler and the top level use.
 
@@ -177,8 +178,9 @@ bit of a queued UL section), which only the UL capture, the transmit scheduler a
   larger than the bucket at the grant decision and carries the tag setting with each packet. The
   two took 7 min side by side on two jobs beside layout runs. Before it they had 28,670 cells and
   217.2 ps (commit d869d16), and 25,922 cells, 365.8 ps and 1,628.9 ps on the MAC clock (commit
-  509e1d6). The tag bit also widens the capture configuration of ``gfh_ul_capture``, whose row is
-  older.
+  509e1d6).
+- ``gfh_ul_capture`` was run again on commit e1efc61, whose tag bit widens its capture
+  configuration. It had 105,866 cells and 467.6 ps on commit d869d16.
 
 On commit 97098bb we synthesized nine units again: the time base, ingress, jitter buffer, both weight
 stores, play-out, uplink capture, transmit scheduler and egress. Eight of
@@ -301,9 +303,9 @@ included, before the fan-out buffers.
      - −6.6
      - 274
    * - ``gfh_ul_capture``
-     - 105,866
+     - 108,562
      - 112
-     - 467.6
+     - 457.3
      -
      - 0
      - 15.4
@@ -325,7 +327,7 @@ included, before the fan-out buffers.
      - 22.1 (MAC 36.7)
      - 0
 
-The 15 runs add up to 1,008,211 cells, one run for every unit instance of the top level.
+The 15 runs add up to 1,010,907 cells, one run for every unit instance of the top level.
 
 Since commit 2aa9eb2, ``gfh_cmac`` builds its multiplies from radix-4 Booth partial products and a
 carry-save tree, and both units meet setup. On commit ab65dc8, where each multiply was split into two
