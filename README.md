@@ -41,8 +41,8 @@ token-bucket shaper.
 - DL jitter buffer of 6 symbols per layer stream with per-PRB valid bitmaps and early, late,
   duplicate and missing accounting.
 - Shadow-banked beam weights per direction with commit at a slot boundary and a committed bit.
-- DL beamformer and UL combiner from one systolic complex-MAC cell with two-stage multipliers and
-  one rounding.
+- DL beamformer and UL combiner, each four identical chains of one systolic complex-MAC cell with
+  two-stage multipliers and one rounding.
 - Play-out scheduler with credit-based read-ahead, underrun counting and time-step rebase.
 - UL capture, earliest-deadline-first transmit scheduler, MTU split, token-bucket shaper and a window
   check at grant and at release.
@@ -192,26 +192,26 @@ at least half its processor time, and the older 2-core runs above already used 1
 
 ### Synthesis, layout and gate level
 
-- `make synth` maps all 15 unit instances (1,012,081 cells) and times them before placement. Every
-  unit meets setup at the slow corner, the beamformer and combiner with 510.0 ps and 552.0 ps to
+- `make synth` maps all 15 unit instances (1,010,907 cells) and times them before placement. Every
+  unit meets setup at the slow corner, the beamformer and combiner with 510.1 ps and 608.3 ps to
   spare since their multiplies use Booth partial products and a carry-save tree. The commit of each
   figure is in `doc/synthesis.rst`.
 - `make sta-top` links the 15 unit netlists under the top level and times the paths between units.
   On commit f0e1d72 every crossing meets setup at the slow corner and hold at the fast corner,
   the closest by 221.1 ps (uplink section table into the transmit scheduler) and 9.8 ps (beamformer
-  into the play-out FIFO), so every unit also meets hold once it is linked.
+  into the play-out FIFO), so every unit also meets hold once it is linked. The beamformer,
+  combiner, UL capture, transmit scheduler and egress have changed since, and `make sta-top` has
+  not been run on their new netlists.
 - `make pnr` lays out each unit on its own: the CSR, jitter buffer and both weight stores at the
   reduced sizes of `GFH_LAYOUT_REDUCED` (2 layers, 24 PRBs, 512 beams, 12-bit counters), the
-  beamformer, combiner, both section tables and the UL capture in parts at full size (each part of
-  at most 30,496 cells on its own and the rest of the unit around the parts' abstract views), and
-  the other six units whole at full size. Every run is checked for routing, router violations,
-  timing at both corners, port delays, slew, capacitance and supply connectivity. The time base,
-  the decompressor, the egress and the multiply-accumulate part of the beamformer and combiner pass
-  every check (setup slack 764.9, 467.6, 288.4 and 555.7 ps at the slow corner, hold slack 31.0,
-  37.5, 8.4 and 26.6 ps at the fast corner), as does the compressor part of the UL capture. The
-  ingress, the play-out and the glue runs of the beamformer and combiner are listed after two
-  attempts each, and the other runs have not finished or not started (see the known issues and
-  `doc/layout.rst`).
+  beamformer, combiner, both section tables and the UL capture in parts at full size (one part run
+  for the identical parts of a unit, and a glue run of the rest of the unit around the parts'
+  abstract views), and the other six units whole at full size. Every run is checked for routing,
+  router violations, timing at both corners, port delays, slew, capacitance and supply
+  connectivity. On their current RTL the time base, the decompressor, the play-out, the DL section
+  lane and the compressor part of the UL capture pass every check (`doc/layout.rst`, "Results",
+  which gives each run's commit and figures). The other runs have not passed on their current RTL
+  (see the known issues).
 - `make gate` runs `dl_basic` and `ul_basic` in Verilator with nine units as netlists (time base,
   CSR, ingress, decompressor, beamformer, combiner, play-out, transmit scheduler, egress), each
   verilated on its own as a hierarchical block, and both pass on the RTL of commit f0e1d72. The X
@@ -232,21 +232,21 @@ at least half its processor time, and the older 2-core runs above already used 1
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
   The profile in "CI time" finds the time in the design and its assertions, not in the testbench.
 - Layout is not complete, so release 1.0 is not declared. The time base, the decompressor, the
-  egress and the parts `gfh_cmac` and `gfh_bfp_comp` pass. The section tables, the UL capture glue,
-  the transmit scheduler, the CSR, the jitter buffer and the weight stores have not been laid out on
-  their current RTL, and the top level is not laid out.
-- The glue runs of the beamformer and combiner fail layout after two attempts each
-  (`doc/layout.rst`, "Results"). The beamformer glue stopped twice in clock-tree synthesis, where
-  hold repair reached its buffer limit at the weight delay-line flops, which the glue's clock tree
-  reaches late (best figure −157.8 ps of hold when repair stopped). The combiner glue passed
-  clock-tree synthesis on its second run, with clock-tree clusters of at most 20 µm, and stopped in
-  global routing on congestion while repairing 40 setup endpoints at one part's inputs (best figure
-  −298.7 ps of setup). The cause in the glue's nets and clock skew between the parts has not been
-  separated further.
-- The play-out fails layout after two attempts. The first stopped in clock-tree synthesis on the
-  earlier port delays, and the second in global routing with 33 overflowing edges between the pins
-  of one die edge and the register-file macros placed against it. RAM macros now keep a 6 µm halo,
-  with which the egress passed, but the play-out has not been laid out again.
+  play-out, the DL section lane and the part `gfh_bfp_comp` pass. The egress passed on commit
+  08daf62, but its frame builder has changed since (the tag bit of each packet), so it must be laid
+  out again, as must the transmit scheduler. The chain parts and glue runs of the beamformer and
+  combiner, the UL section lane, both section-table glue runs, the UL capture glue, the CSR, the
+  jitter buffer and the weight stores have not passed on their current RTL, and the top level is
+  not laid out.
+- The beamformer and combiner are built of four identical chain modules each, so that the glue
+  run has no flop between a port and a part. This replaces the partition into sixteen `gfh_cmac`
+  parts, whose glue runs failed layout twice each (hold repair at the weight skew flops of the
+  beamformer glue, −157.8 ps at best, and setup into one part of the combiner glue, −298.7 ps at
+  best). The chain parts (29,040 and 30,183 cells in synthesis) and their glue runs have not been
+  laid out.
+- The DL section-table glue run stopped in macro placement on its first attempt (MPL-0045, no
+  balanced partitioning of the clusters) with its eight lane parts in a die of 802 µm square. The
+  UL glue run takes the same placement.
 - `gfh_ingress` misses hold at the fast corner after two layout runs: by 5.6 ps on 8 RAM-macro pins
   with a 10 ps hold margin, and by 1.2 ps on 2 write-enable pins of one register-file macro with
   25 ps (the best figure, commit 55fd50c). Every other check passes (setup 107.1 ps). The clock tree
@@ -266,6 +266,9 @@ at least half its processor time, and the older 2-core runs above already used 1
   netlist under the testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
   cells in every block run, and its first step alone passed 8.7 GB beside the layout runs, while a
   flat build had earlier stopped in module inlining at 9.9 GB (`doc/gate_level.rst`).
+- The netlists of the beamformer, combiner, transmit scheduler and egress that passed the gate-level
+  tests are of commit f0e1d72. Their RTL has changed since (the chain modules and the tag bit of each
+  packet), and `make gate` has not been run on their new netlists.
 - No test makes a UL section meet a capture whose configuration it does not fit, because the
   interface specification allows no sequence at the ports that does. A `CAR_CFG` write reaches
   slot y only from slot y − 2 or earlier, so only after a backward step that has already taken y
@@ -273,15 +276,6 @@ at least half its processor time, and the older 2-core runs above already used 1
   all its sections fitted it, or finds none of them. The C model's drop of such a section
   (`TX_DROP_GRANT`) is checked by the model self-check alone, and the RTL rule by its assertions.
   `ul_unfit_drop` runs the nearest case that the ports allow.
-- A `SHAPER_BUCKET` written below the length of a UL frame that already waits, for example after an
-  `ETH_MTU` change from 9,000 to 1,500 bytes, leaves that frame without tokens. It holds the head of
-  the earliest-deadline order, and so every other stream, until it is dropped as late. The interface
-  specification states this outcome ("Packets"), but the configuration check does not refuse such a
-  bucket.
-- The transmit queue reads the VLAN setting of `ETH_TYPE` when a packet leaves it, not when the packet
-  is made, so a packet made before a change of that setting is paced and deadline-checked with the
-  4-byte tag added or removed. By a reading of the egress RTL, the egress builds the frame with the
-  setting it reads, so the frame stays well formed. No test changes the setting with packets waiting.
 - A DL section that enters the table fewer than 300 cycles before play-out starts its first symbol can
   still be written while that symbol is read, and the specification leaves each of its PRBs either
   played or zero-filled and counted in `MISSING` ("Play-out head against a queued DL section"). This
@@ -290,8 +284,8 @@ at least half its processor time, and the older 2-core runs above already used 1
 - Two time steps within one hold of the UL section lists (up to 1,400 cycles) keep the first held
   copy, and a section writer that waits for a held buffer retags it up to the rest of the hold late.
   Both are described in the section table's design note and have no test.
-- No test sends a UL frame across a forward time step that passes its deadline while it waits in the
-  egress store or after its release ("Time steps").
+- The burst bound is not checked over intervals that span a write of `SHAPER_BUCKET`, for which the
+  interface specification states no bound. The testbench restarts its burst check at such a write.
 - Back-to-back uplink frames of 13 beats (104 bytes) or fewer cannot fill the port when the MAC takes
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
   frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
