@@ -918,7 +918,7 @@ These tests were added for points that the other tests did not reach.
        padded to 60 bytes. All three symbols are exact and nothing is dropped or missing.
 
 The figures below come from ``make coverage`` in the run of ``.ci/run`` on a clean clone of commit
-5d12878, over 107 runs (the tests of ``tests.list`` that are not listed as known issues, and the 5
+09a1bac, over 110 runs (the tests of ``tests.list`` that are not listed as known issues, and the 5
 unit testbenches). The ``?:`` arms are not held to the target. The two branches of the play-out that no test
 reaches are the saturation arms of the counters behind the rebase-length and section-write
 assertions, which are not synthesized and have no exclusion.
@@ -933,20 +933,20 @@ assertions, which are not synthesized and have no exclusion.
      - ``?:`` arms
    * - ``bf``
      - 151 of 151, 100%
-     - 52 of 52, 100%
+     - 54 of 54, 100%
      - 6 of 6
    * - ``common``
      - 126 of 126, 100%
      - 48 of 48, 100%
      - 4 of 4
    * - ``csr``
-     - 483 of 483, 100%
+     - 484 of 484, 100%
      - 222 of 222, 100%
      - 43 of 44
    * - ``egress``
-     - 476 of 476, 100%
+     - 475 of 475, 100%
      - 202 of 202, 100%
-     - 23 of 24
+     - 24 of 24
    * - ``ingress``
      - 548 of 551, 99.5%
      - 212 of 215, 98.6%
@@ -972,17 +972,17 @@ assertions, which are not synthesized and have no exclusion.
      - none
      - none
    * - ``txsched``
-     - 367 of 367, 100%
-     - 109 of 109, 100%
+     - 375 of 375, 100%
+     - 112 of 112, 100%
      - 16 of 16
    * - ``ulcap``
      - 306 of 306, 100%
      - 111 of 111, 100%
      - 14 of 14
    * - total
-     - 3,637 of 3,644, 99.8%
-     - 1,413 of 1,421, 99.4%
-     - 248 of 254, 97.6%
+     - 3,645 of 3,652, 99.8%
+     - 1,418 of 1,426, 99.4%
+     - 249 of 254, 98.0%
 
 The 33 exclusions remove 36 points, each with its reason in ``dv/coverage_waivers.txt``:
 

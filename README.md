@@ -114,7 +114,7 @@ port, as the shaper does.
 | Shaper bound, rate and bucket fixed | proved by k-induction (k = 8) | `make formal` |
 | Shaper grant rule with the bucket and rate written at run time | proved by k-induction (k = 8) | `make formal` |
 | Egress sequence IDs through cuts and resets | proved by k-induction (k = 12) | `make formal` |
-| Line and branch coverage over `rtl/` | 99.8% of lines (3,637 of 3,644) and 99.4% of branches (1,413 of 1,421) after 33 listed exclusions, every cover point hit but 1 excluded with its reason | `make coverage` |
+| Line and branch coverage over `rtl/` | 99.8% of lines (3,645 of 3,652) and 99.4% of branches (1,418 of 1,426) after 33 listed exclusions, every cover point hit but 1 excluded with its reason | `make coverage` |
 | Mutants | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
 
 Per-unit coverage, the cover points and every mutant row's outcome are in `doc/test_plan.rst`.
@@ -123,6 +123,7 @@ Per-unit coverage, the cover points and every mutant row's outcome are in `doc/t
 
 | Run | Cores | Wall time | CPU time |
 |---|---|---|---|
+| `.ci/run` (`make ci`) on a clean clone of commit 09a1bac, empty `HOME`, 114 passing runs in `make test` and no known issue | 4 (`JOBS=4`), beside two layout runs (6 cores), gate-level and layout-check builds and other tests on 8 cores | 58.5 min | 204.7 min |
 | `.ci/run` (`make ci`) on a clean clone of commit 5d12878, empty `HOME`, 111 passing runs in `make test` and no known issue | 4 (`JOBS=4`), beside two layout runs (6 cores), synthesis, gate-level builds and other tests on 8 cores | 55.8 min | 173.0 min |
 | `.ci/run` (`make ci`) on a clean clone of commit 0685de5, empty `HOME`, 102 passing runs in `make test` and 1 listed known issue | 4 (`JOBS=4`), beside two layout runs (6 cores), synthesis and other tests, load 11 to 20 on 8 cores | 58.0 min | 176.4 min |
 | `.ci/run` (`make ci`) on a clean clone of commit 2393c0b, empty `HOME`, 87 top-level tests | 8 (`JOBS=8`), layout runs stopped throughout, gate-level runs of 2 cores beside it for about 12 of its minutes | 30.5 min | 175.5 min |
@@ -130,8 +131,8 @@ Per-unit coverage, the cover points and every mutant row's outcome are in `doc/t
 | lint, elab, test and coverage, commit 66e1d53, pinned to 2 cores | 2 (`JOBS=2`) | 48.3 min | 90.0 min |
 | formal and mutants, commit 1bdf9a8, pinned to 2 cores | 2 (`JOBS=2`) | 19.7 min | 37.2 min |
 
-The first run is the latest of the whole command, and all six targets passed. It and the second ran
-on a busy machine, so their wall times say little about an idle one. The third is the latest run of
+The first run is the latest of the whole command, and all six targets passed. The first three ran
+on a busy machine, so their wall times say little about an idle one. The fourth is the latest run of
 8 idle cores, before the changes below. The CPU times are those of `.ci/run` and everything it started.
 The command has not been timed on 2 cores.
 
@@ -226,7 +227,7 @@ at least half its processor time, and the older 2-core runs above already used 1
 - The 30-minute aim for CI on 8 cores is missed by half a minute: `.ci/run` took 30.5 minutes on
   8 cores with the layout runs stopped, while gate-level runs used 2 cores for about 12 of those
   minutes (see "CI time"). The command has changed since and was timed whole only on a busy
-  machine (55.8 minutes at `JOBS=4` beside two layout runs), not on idle cores. On 2 cores it needs
+  machine (58.5 minutes at `JOBS=4` on commit 09a1bac beside two layout runs), not on idle cores. On 2 cores it needs
   well over an hour, because it takes at least half of its processor time.
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
