@@ -128,6 +128,19 @@ export CTS_CLUSTER_DIAMETER = 20
 export CTS_CLUSTER_SIZE = 10
 endif
 
+# CLOCK TREE AND SLEW OF THE INGRESS
+# The clock tree gives RAM macros a tree of their own from the clock root, and it clusters no macro
+# clock pins when there are ten or fewer. The ingress then clocked one register-file macro from a
+# buffer near the root over a long net (193 ps of wire delay, 459 ps of slew), and routing left it
+# 1.2 ps short of hold at the write enables. Without insertion delays the macros join the register
+# tree, where each takes a leaf buffer of the flops around it. Routing also left six pins past
+# their slew limit by up to 13.1 ps (the RAM macros allow 227 ps, the cells 320 ps), so the ingress
+# repairs slew with a 20 % margin.
+ifeq ($(GFH_UNIT),gfh_ingress)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+export SLEW_MARGIN = 20
+endif
+
 # SETTINGS
 export CORE_UTILIZATION = 40
 
