@@ -46,8 +46,8 @@ A unit passes when all of the following hold:
 Settings
 --------
 
-Every run takes the same settings, except that parts route no signal above M6 and glue runs add M7
-to the power grid (see "Units laid out in parts").
+Every run takes the same settings, except where the table names a kind of run or a unit. Parts
+route no signal above M6 and glue runs add M7 to the power grid (see "Units laid out in parts").
 
 .. list-table::
    :header-rows: 1
@@ -56,8 +56,10 @@ to the power grid (see "Units laid out in parts").
      - Value
      - Reason
    * - ``CORE_UTILIZATION``
-     - 40 %
-     - room for buffers, hold cells and routing of the wide datapaths
+     - 40 %, 20 % in a section lane
+     - room for buffers, hold cells and routing of the wide datapaths. A section lane holds 20 (DL)
+       or 34 (UL) register-file macros, which with their halos take more than a core at 40 %, and
+       the macro placer stopped (MPL-0065, commit 156cc9e).
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - density follows the size of each unit
@@ -83,6 +85,19 @@ to the power grid (see "Units laid out in parts").
      - 20 µm, 10 sinks
      - the flops of a glue run sit in the channels between parts, and with the default clusters one
        leaf net spanned those channels (see "Results")
+   * - ``DETAIL_PLACEMENT_ARGS`` of glue runs
+     - ``-max_displacement {1000 200}``, twice the default reach
+     - repair put a buffer over a part that abuts the core edge, more than 25 µm from the nearest
+       free row, and detailed placement stopped (first beamformer glue run)
+   * - ``CTS_ARGS`` of the ingress
+     - the flow's arguments with ``-no_insertion_delay``
+     - the flow builds RAM macros a clock tree of their own and clusters no macro clock pins when
+       there are ten or fewer, so one macro of the ingress hung on a long net from a buffer near the
+       root. Without insertion delays the macros join the register tree and its leaf buffers.
+   * - ``SLEW_MARGIN`` of the ingress
+     - 20 %
+     - routing left six pins of the ingress past their slew limit by up to 13.1 ps (the RAM
+       macros allow 227 ps, the cells 320 ps)
    * - power grid
      - the platform's (M1 and M2 rails, M5 and M6 stripes, supply pins on M6, RAM macros connected
        from M4 to M5), with M7 stripes added in glue runs
@@ -96,11 +111,9 @@ Port delays are counted from the clock pin of one flop of the run (``-reference_
 flop of the domain that the constraint file finds. At the top level every unit hangs on one balanced
 clock tree, so the flops that drive a unit's inputs and take its outputs see the clock as late as
 the unit's own flops. While the clock is ideal this adds nothing, and once the unit's tree is built
-it moves the ports' edges by the tree's insertion delay at that flop. Before this change the ports
-kept the ideal edge. The play-out then stopped in clock-tree synthesis (``make pnr``, commit
-09a71ec), where 2,848 paths from its inputs failed hold by up to 276 ps, because its flops take the
-clock several buffer stages after the port, and hold repair reached its buffer limit. The
-same edge also let input paths pass setup by the whole insertion delay. A flop that takes the clock
+it moves the ports' edges by the tree's insertion delay at that flop. With the ideal edge at the
+ports, the play-out failed hold on 2,848 input paths by up to 276 ps once its tree was built (commit
+09a71ec), and input paths passed setup by the whole insertion delay. A flop that takes the clock
 later than the reference flop has that skew less hold margin on its input paths, as it would have at
 the top level against a flop of another unit.
 
@@ -327,8 +340,9 @@ For the parts and glue runs, the following was run.
 - To see the check itself fail on open part supplies, we removed the 32 vias from the M7 stripes
   onto the part pins in a copy of the final glue design. The check then lists the VDD and VSS pins
   of both parts as open and their 16 M6 pin stripes as floating, 20 supply opens in all, and fails.
-- Of the part and glue runs of the block, only ``gfh_cmac`` has been laid out with this grid (see
-  "Results"). No glue run has been laid out.
+- Of the part and glue runs of the block, ``gfh_cmac`` and ``gfh_bfp_comp`` have been laid out with
+  this grid, and the glue runs of the beamformer and combiner reached clock-tree synthesis and
+  global routing (see "Results").
 
 .. list-table::
    :header-rows: 1
@@ -384,11 +398,12 @@ Results
 
 Slacks are in picoseconds, setup at WC and hold at BC, after extraction of the routed design with
 propagated clocks. Cells are the standard cells of the final design without fillers, and the area
-and utilization are theirs, macros included. The run time is the sum of the flow steps, on three
-cores of a machine shared with other builds and tests, so it is longer than on an idle machine. The
-memory is the largest peak of any step. Every row has no router violation, no unrouted net, no open
-supply pin, a minimum and a maximum delay on every port and no TNS, except where the verdict says
-otherwise, as ``syn/pnr_check.tcl`` found.
+and utilization are theirs, macros included. The run time is the sum of the flow steps, on two or
+three cores of a machine shared with other builds and tests, so it is longer than on an idle
+machine. The memory is the largest peak of any step. Every row has no router violation, no unrouted
+net, no open supply pin, a minimum and a maximum delay on every port and no TNS, except where the
+verdict says otherwise, as ``syn/pnr_check.tcl`` found. A run that stopped gives the figures of its
+last step.
 
 .. list-table::
    :header-rows: 1
@@ -493,86 +508,104 @@ otherwise, as ``syn/pnr_check.tcl`` found.
      - 157 min
      - 11.7 GB
      - fails hold and slew
+   * - ``gfh_sect_lane_dl`` (part)
+     - 156cc9e
+     - –
+     - –
+     - –
+     - –
+     - –
+     - 1 min to macro placement
+     - 0.4 GB
+     - stopped in macro placement
+   * - ``gfh_sect_lane_ul`` (part)
+     - 156cc9e
+     - –
+     - –
+     - –
+     - –
+     - –
+     - 1 min to macro placement
+     - 0.4 GB
+     - stopped in macro placement
+   * - ``gfh_sect_table_dl_glue``
+     - 156cc9e
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not started, its part has no layout
+   * - ``gfh_sect_table_glue``
+     - 156cc9e
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not started, its part has no layout
 
+The rows of commit 97098bb were made with ``make pnr`` in a clone of that commit and checked with the
+``syn/pnr_check.tcl`` of commit 74d3646, which also fails a run on a slew or capacitance violation.
+Their RTL has not changed since. The ``gfh_cmac`` run also wrote the abstract views that the glue
+runs of the beamformer and combiner take. The reset ports of the time base and the decompressor keep
+at least 485.8 ps of setup and 57.4 ps of hold slack.
 
-The rows of commit 97098bb were made with ``make pnr`` in a clone of that commit, with port delays
-counted from a flop's clock pin, and checked with the ``syn/pnr_check.tcl`` of commit 74d3646, which
-reads such delays and also fails a run on a slew or capacitance violation. Their RTL has not changed
-since. The ``gfh_cmac`` run also wrote the abstract views that the glue runs of the beamformer and
-combiner take. Before the change of the port delays, the earlier runs gave 481.5 ps and 33.5 ps
-(``gfh_cmac``) and 441.8 ps and 48.4 ps (``gfh_bfp_decomp``), and hold repair after clock-tree
-synthesis inserted 860 and 1,260 buffers. It now inserts 38 in the part and none in the decompressor
-or the time base. The reset ports of the time base and the decompressor keep at least 485.8 ps of
-setup and 57.4 ps of hold slack.
+Misses
+~~~~~~
 
-The ingress row is from commit 55fd50c, made with port delays counted from the clock port. It fails
-hold at the fast corner by 1.2 ps on 2 endpoints, the write enables of one register-file macro of
-its side FIFO, and it has 6 max-slew violations of up to 13.1 ps. This is its
-second run, after a first run with a 10 ps hold margin failed by 5.6 ps on 8 macro pins. The cause
-is the same in both. The clock tree reaches the macros' clock pins from a buffer near the root over
-a long net (193 ps of wire delay and 459 ps of slew at the pin of the worst path), so the macros
-clock late, and detailed routing takes back most of what hold repair added. The fix belongs in the
-clock tree of the macros (a buffer placed beside them), not in a larger margin. After two attempts
-the unit is listed with its best figure in the known issues, and it has not been laid out with the
-current port delays.
+The ingress fails hold at the fast corner by 1.2 ps on 2 endpoints, the write enables of one
+register-file macro of its side FIFO, and it has 6 max-slew violations of up to 13.1 ps. The clock
+tree reached the macros' clock pins from a buffer near the root over a long net (193 ps of wire
+delay and 459 ps of slew at the pin of the worst path), so the macros clocked late, and detailed
+routing took back most of what hold repair had added. A first run with a 10 ps hold margin failed
+by 5.6 ps on 8 macro pins for the same cause. Its port delays were still counted from the clock
+port. The run on the current settings takes the macros into the register tree (see "Settings").
 
-The first glue run of the beamformer stopped in detailed placement, because repair had put one
-buffer of a net to a top-edge pin over a part that abuts the top of the core, more than 25 µm from
-the nearest free row. Glue runs now allow detailed placement twice the default reach (``syn/config.mk``).
-Both glue runs then stopped in clock-tree synthesis, where hold repair reached its buffer limit. The
-failing endpoints are the flops of the weight delay lines (``g_skew[*].g_delay.w_line_r``), which
-take the weight ports through one buffer. The combiner had 433 such endpoints, worst −190.8 ps
-before repair and −12.3 ps when repair stopped after 2,360 buffers, and the beamformer 529, worst
-−296.9 ps and −157.8 ps after 1,805 buffers. These flops take the clock far later than the reference
+The beamformer glue stopped in clock-tree synthesis twice, where hold repair reached its buffer
+limit. The failing endpoints are the flops of the weight delay lines (``g_skew[*].g_delay.w_line_r``),
+which take the weight ports through one buffer and take the clock far later than the reference
 flop of the port delays, because the tree of a glue run spreads its few flops over a core that is
-mostly parts, and a leaf net reaching them between the parts is long (seen by running the flow's
-clock-tree step again on the placed combiner glue). The fix belongs in the clock tree or the
-placement of the glue flops and has not been made. This was the first attempt of each glue run with
-the parts placed.
+mostly parts. The first run had 529 such endpoints, worst −296.9 ps before repair and −157.8 ps
+after 1,805 buffers. The small clusters of the second run did not help (555 endpoints, −200.8 ps
+after 1,811 buffers).
 
-Both glue runs were laid out a second time on commit 509e1d6, with the small clock-tree clusters of
-the settings table and a new ``gfh_cmac`` run, whose figures were the same as on 97098bb.
+The combiner glue passed clock-tree synthesis with the small clusters (268 endpoints, worst
+−71.9 ps, fixed with 638 buffers) and stopped in global routing. After the first global route, with
+5.3 % of the routing resources used and no overflow, 40 setup endpoints at the ``i_a`` inputs of one
+part (``g_stage[0].g_layer[1].u_cmac``) failed by up to 607.6 ps, and repair had brought them to
+−298.7 ps when the incremental route stopped on congestion (GRT-0232). The part registers ``i_a``
+as it enters, so the loss lies in the glue's net to the part and in the clock skew between the glue
+flop and the part, which the run did not separate.
 
-- The combiner glue passed clock-tree synthesis. Hold repair found 268 endpoints, worst −71.9 ps, and
-  fixed them with 638 buffers (433 endpoints, worst −190.8 ps, on the first run). Global routing then
-  stopped. After the first global route, with 5.3 % of the routing resources used and no overflow,
-  40 setup endpoints failed by up to 607.6 ps. They are the ``i_a`` inputs of one part
-  (``g_stage[0].g_layer[1].u_cmac``). Repair had brought
-  them to −298.7 ps when the incremental global route stopped on congestion (GRT-0232).
-- The beamformer glue stopped in clock-tree synthesis again. Hold repair found 555 endpoints, worst
-  −331.9 ps, at the same weight delay-line flops, and reached its buffer limit at −200.8 ps after
-  1,811 buffers. Its first run, with −157.8 ps when repair stopped, stays its best figure.
+The play-out passed clock-tree synthesis on commit 509e1d6 and stopped in global routing with 33
+overflowing edges of 1,430,736 (17.6 % used), all within 8 µm of the left edge of the die, between
+the pins of that edge and the six register-file macros set against it. The 6 µm macro halo came
+after that run.
 
-So the small clusters shortened the combiner's leaf nets but not the beamformer's. The part registers
-``i_a`` as it enters, so the combiner's setup loss lies in the glue's net to the part and in the clock
-skew between the glue flop and the part, which the run did not separate. After two attempts each,
-both glue runs are listed in the README's known issues with these figures.
-
-The play-out on commit 509e1d6 passed clock-tree synthesis (534 hold buffers) and stopped in global
-routing with 33 overflowing edges of 1,430,736 (17.6 % used). All of them lie within 8 µm of the
-left edge of the die, between the pins of that edge and the six register-file macros that the macro
-placer had set against it. RAM macros now keep a 6 µm halo (commit 08daf62), which has not yet been
-tried on the play-out. With the stop in clock-tree synthesis on commit 09a71ec, this was the second
-attempt, and the play-out is listed with the glue runs. Its RTL has changed since, for the DL
-section test against the play-out head.
+Both section lanes stopped in macro placement after a minute (MPL-0065, the movable cells do not
+fit in the macro placement area). The placer counts each RAM macro with its halo, and with 6 µm
+halos the macros alone need more than the core, 16,100 µm² of 15,600 µm² in the DL lane (14
+``fakeregfile_128x64`` and 6 ``fakeregfile_32x46``) and 29,100 µm² of 26,000 µm² in the UL lane (28
+and 6). The lanes now take a core at 20 % (commit ecf5184). The glue runs of both section tables
+were not started, because their parts have no layout.
 
 What was run
 ------------
 
-- ``make pnr`` on commit 55fd50c for ``gfh_ingress`` and ``gfh_bfp_decomp``, and on commit 09a71ec
-  for ``gfh_cmac``, with port delays counted from the clock port. Only the ingress row is kept from
-  these runs. The play-out stopped in clock-tree synthesis on commit 09a71ec (see "Settings").
+- ``make pnr`` on commit 55fd50c for the ingress, with port delays counted from the clock port.
 - ``make pnr`` on commit 97098bb, two runs at a time on three cores each, for the time base, the
-  decompressor, ``gfh_cmac``, ``gfh_bfp_comp``, the glue runs of the beamformer and combiner and the
-  two weight stores at the reduced sizes, with the ``syn/config.mk`` of commit c1cc3a8 for the
-  second beamformer glue run. The transmit scheduler and the first weight store were started and
-  stopped, the first because its RTL was changing and the second to free a slot for the glue run,
-  and the second weight store had not started when these results were written.
+  decompressor, ``gfh_cmac``, ``gfh_bfp_comp`` and the glue runs of the beamformer and combiner,
+  with the ``syn/config.mk`` of commit c1cc3a8 for the second beamformer glue run.
 - ``make pnr`` on commit 509e1d6 for ``gfh_cmac``, both glue runs and the play-out, and on commit
-  08daf62, whose 6 µm macro halo is the only change of the settings, for the egress, two runs at a
-  time on three cores each beside synthesis and test runs. The egress RTL is unchanged up to the
-  current commit. The first beamformer glue run on commit 509e1d6 was stopped in its placement step,
-  and the run reported above is the second, laid out in full.
-- No run of the section tables, the UL capture glue, the transmit scheduler, the CSR, the jitter
-  buffer or the weight stores has finished on the current RTL, and the play-out has not been laid
-  out on it. The top level is not laid out. Gate-level simulation is not part of ``make pnr``.
+  08daf62, whose 6 µm macro halo is the only change of the settings, for the egress. The egress RTL
+  is unchanged up to the current commit.
+- ``make pnr`` on commit 156cc9e for the play-out, both section lanes and both section table glue
+  runs, two runs at a time on three cores each.
+- No run of the UL capture glue, the transmit scheduler, the CSR, the jitter buffer or the weight
+  stores has finished on the current RTL. The top level is not laid out. Gate-level simulation is
+  not part of ``make pnr``.
