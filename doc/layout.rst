@@ -90,10 +90,12 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
      - repair put a buffer over a part that abuts the core edge, more than 25 µm from the nearest
        free row, and detailed placement stopped (first beamformer glue run)
    * - ``CTS_ARGS`` of the ingress
-     - the flow's arguments with ``-no_insertion_delay``
+     - the flow's arguments with ``-no_insertion_delay``, clusters of at most 10 sinks and 50 µm
      - the flow builds RAM macros a clock tree of their own and clusters no macro clock pins when
        there are ten or fewer, so one macro of the ingress hung on a long net from a buffer near the
-       root. Without insertion delays the macros join the register tree and its leaf buffers.
+       root. Without insertion delays the macros join the register tree. Under the default limit on
+       cluster capacitance a macro clock pin (25 fF) still stays alone on a tree net, so the clusters
+       are limited by size and diameter instead, and each macro takes a leaf buffer.
    * - ``SLEW_MARGIN`` of the ingress
      - 20 %
      - routing left six pins of the ingress past their slew limit by up to 13.1 ps (the RAM

@@ -133,11 +133,13 @@ endif
 # clock pins when there are ten or fewer. The ingress then clocked one register-file macro from a
 # buffer near the root over a long net (193 ps of wire delay, 459 ps of slew), and routing left it
 # 1.2 ps short of hold at the write enables. Without insertion delays the macros join the register
-# tree, where each takes a leaf buffer of the flops around it. Routing also left six pins past
-# their slew limit by up to 13.1 ps (the RAM macros allow 227 ps, the cells 320 ps), so the ingress
-# repairs slew with a 20 % margin.
+# tree. Its clusters must then be limited by size and diameter, because under the default limit on
+# cluster capacitance a macro clock pin (25 fF) stays alone and hangs on a tree net of its own. Each
+# macro then takes a leaf buffer of the flops around it. Routing also left six pins past their slew
+# limit by up to 13.1 ps, so the ingress repairs slew with a 20 % margin.
 ifeq ($(GFH_UNIT),gfh_ingress)
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
+	-sink_clustering_size 10 -sink_clustering_max_diameter 50
 export SLEW_MARGIN = 20
 endif
 
