@@ -566,7 +566,36 @@ tree reached the macros' clock pins from a buffer near the root over a long net 
 delay and 459 ps of slew at the pin of the worst path), so the macros clocked late, and detailed
 routing took back most of what hold repair had added. A first run with a 10 ps hold margin failed
 by 5.6 ps on 8 macro pins for the same cause. Its port delays were still counted from the clock
-port. The run on the current settings takes the macros into the register tree (see "Settings").
+port. The third run takes the macros into the register tree (see "Settings"). The table below gives
+the clock pins of its eight RAM macro instances after clock-tree synthesis and hold repair, with
+parasitics estimated from placement, for the two settings that were tried on the same placement
+(commit 53c0437). With ``-no_insertion_delay`` alone, the macros joined the register tree but no
+cluster, and tree buffers of the fourth level drove them over long nets. That run was stopped in
+global routing, and clock-tree synthesis was repeated on its placement with the cluster limits of
+commit 9823820, from which the run continues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock tree
+     - Driver of the macro clock pins
+     - Net length (bounding box)
+     - Slew at the pins
+     - Hold endpoints, buffers
+     - Worst hold BC at macro pins
+   * - ``-no_insertion_delay``
+     - tree buffers, fanout 7 to 15
+     - 67.8 to 134.2 µm
+     - 90.5 to 318.3 ps
+     - 759, 1,121
+     - 22.2
+   * - with clusters of 10 sinks and 50 µm
+     - leaf buffers, fanout 3 to 10
+     - 32.7 to 66.6 µm
+     - 70.2 to 95.1 ps
+     - 818, 1,326
+     - 23.5
+
 
 The beamformer glue stopped in clock-tree synthesis twice, where hold repair reached its buffer
 limit. The failing endpoints are the flops of the weight delay lines (``g_skew[*].g_delay.w_line_r``),
