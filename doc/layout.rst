@@ -80,7 +80,8 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
    * - ``MACRO_PLACE_HALO``
      - 6 µm around RAM macros, 2 µm around the parts of a glue run
      - the macro placer puts RAM macros against the core edge, and with 2 µm the channel between a
-       macro and the pins of that edge overflowed in global routing (the play-out, commit 509e1d6)
+       macro and the pins of that edge overflowed in global routing (the play-out, commit 509e1d6,
+       33 edges within 8 µm of the left die edge). With 6 µm the play-out routes (commit 156cc9e).
    * - ``CTS_CLUSTER_DIAMETER``, ``CTS_CLUSTER_SIZE`` of glue runs
      - 20 µm, 10 sinks
      - the flops of a glue run sit in the channels between parts, and with the default clusters one
@@ -491,15 +492,15 @@ last step.
      - –
      - stopped in clock-tree synthesis, then in global routing, listed
    * - ``gfh_playout``
-     - 509e1d6
-     - –
-     - –
-     - –
-     - –
-     - 0 after repair
-     - 56 min to global routing
-     - 0.8 GB
-     - stopped in global routing, listed
+     - 156cc9e
+     - 25,807
+     - 4,179
+     - 42.7 %
+     - 495.5
+     - 9.3
+     - 69 min
+     - 8.1 GB
+     - pass
    * - ``gfh_ingress``
      - 55fd50c, earlier port delays
      - 30,166
@@ -511,15 +512,15 @@ last step.
      - 11.7 GB
      - fails hold and slew
    * - ``gfh_sect_lane_dl`` (part)
-     - 156cc9e
-     - –
-     - –
-     - –
-     - –
-     - –
-     - 1 min to macro placement
-     - 0.4 GB
-     - stopped in macro placement
+     - ecf5184
+     - 23,087
+     - 6,701
+     - 21.5 %
+     - 228.3
+     - 37.6
+     - 62 min
+     - 12.2 GB
+     - pass
    * - ``gfh_sect_lane_ul`` (part)
      - 156cc9e
      - –
@@ -554,8 +555,9 @@ last step.
 The rows of commit 97098bb were made with ``make pnr`` in a clone of that commit and checked with the
 ``syn/pnr_check.tcl`` of commit 74d3646, which also fails a run on a slew or capacitance violation.
 Their RTL has not changed since. The ``gfh_cmac`` run also wrote the abstract views that the glue
-runs of the beamformer and combiner take. The reset ports of the time base and the decompressor keep
-at least 485.8 ps of setup and 57.4 ps of hold slack.
+runs of the beamformer and combiner take. The reset ports of the time base, the decompressor, the
+play-out and the DL section lane keep at least 485.8 ps of setup and 52.5 ps of hold slack. The DL
+section lane, at 20 % utilization, peaked at 12.2 GB in detailed routing.
 
 Misses
 ~~~~~~
@@ -613,17 +615,12 @@ part (``g_stage[0].g_layer[1].u_cmac``) failed by up to 607.6 ps, and repair had
 as it enters, so the loss lies in the glue's net to the part and in the clock skew between the glue
 flop and the part, which the run did not separate.
 
-The play-out passed clock-tree synthesis on commit 509e1d6 and stopped in global routing with 33
-overflowing edges of 1,430,736 (17.6 % used), all within 8 µm of the left edge of the die, between
-the pins of that edge and the six register-file macros set against it. The 6 µm macro halo came
-after that run.
-
-Both section lanes stopped in macro placement after a minute (MPL-0065, the movable cells do not
-fit in the macro placement area). The placer counts each RAM macro with its halo, and with 6 µm
+On commit 156cc9e both section lanes stopped in macro placement after a minute (MPL-0065, the
+movable cells do not fit in the macro placement area). The placer counts each RAM macro with its halo, and with 6 µm
 halos the macros alone need more than the core, 16,100 µm² of 15,600 µm² in the DL lane (14
 ``fakeregfile_128x64`` and 6 ``fakeregfile_32x46``) and 29,100 µm² of 26,000 µm² in the UL lane (28
-and 6). The lanes now take a core at 20 % (commit ecf5184). The glue runs of both section tables
-were not started, because their parts have no layout.
+and 6). The lanes now take a core at 20 % (commit ecf5184), on which the DL lane passes. The glue
+runs of both section tables were not started on commit 156cc9e, because their parts had no layout.
 
 What was run
 ------------
@@ -637,6 +634,8 @@ What was run
   is unchanged up to the current commit.
 - ``make pnr`` on commit 156cc9e for the play-out, both section lanes and both section table glue
   runs, two runs at a time on three cores each.
+- ``make pnr`` on commit ecf5184 for both section lanes and both section table glue runs, two runs
+  at a time on three cores each. The DL lane has finished.
 - No run of the UL capture glue, the transmit scheduler, the CSR, the jitter buffer or the weight
   stores has finished on the current RTL. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.
