@@ -56,10 +56,12 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
      - Value
      - Reason
    * - ``CORE_UTILIZATION``
-     - 40 %, 20 % in a section lane
+     - 40 %, 20 % in the DL section lane, 30 % in the UL section lane
      - room for buffers, hold cells and routing of the wide datapaths. A section lane holds 20 (DL)
        or 34 (UL) register-file macros, which with their halos take more than a core at 40 %, and
-       the macro placer stopped (MPL-0065, commit 156cc9e).
+       the macro placer stopped (MPL-0065, commit 156cc9e). The UL lane at 20 % would need a core
+       of 52,000 µm², whose detailed routing would take more memory than the build machine keeps
+       free, so it takes 30 % with smaller halos.
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - density follows the size of each unit
@@ -78,7 +80,7 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
      - M2 to M7 (M2 to M6 in a part)
      - the platform's layers
    * - ``MACRO_PLACE_HALO``
-     - 6 µm around RAM macros, 2 µm around the parts of a glue run
+     - 6 µm around RAM macros, 3 µm in the UL section lane, 2 µm around the parts of a glue run
      - the macro placer puts RAM macros against the core edge, and with 2 µm the channel between a
        macro and the pins of that edge overflowed in global routing (the play-out, commit 509e1d6,
        33 edges within 8 µm of the left die edge). With 6 µm the play-out routes (commit 156cc9e).
