@@ -581,7 +581,10 @@ parasitics estimated from placement, for the two settings that were tried on the
 (commit 53c0437). With ``-no_insertion_delay`` alone, the macros joined the register tree but no
 cluster, and tree buffers of the fourth level drove them over long nets. That run was stopped in
 global routing, and clock-tree synthesis was repeated on its placement with the cluster limits of
-commit 9823820, from which the run continues.
+commit 9823820, from which the run continues. After global routing, repair found one endpoint
+under the hold margin and two slew violations and fixed them. The run was then stopped in detailed
+routing to keep the memory of the machine for the two shared layout runs, and it has not yet
+continued from there, so it has no routed figures.
 
 .. list-table::
    :header-rows: 1
@@ -653,6 +656,9 @@ What was run
   runs, two runs at a time on three cores each.
 - ``make pnr`` on commit ecf5184 for both section lanes and both section table glue runs, two runs
   at a time on three cores each. The DL lane passed and the DL glue stopped in macro placement.
+- The ingress from its clone on two cores in its own slot, beside the shared runs: the flow to
+  global routing on commit 53c0437 (stopped there), then clock-tree synthesis and global routing
+  on commit 9823820 with the placement kept (stopped in detailed routing).
 - The macro placement, cell rows and power grid steps of the DL section table glue with
   ``syn/place_parts.tcl``, on a copy of the floorplan of its run on commit ecf5184.
 - No run of the UL capture glue, the transmit scheduler, the CSR, the jitter buffer or the weight
