@@ -84,11 +84,6 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
      - the macro placer puts RAM macros against the core edge, and with 2 µm the channel between a
        macro and the pins of that edge overflowed in global routing (the play-out, commit 509e1d6,
        33 edges within 8 µm of the left die edge). With 6 µm the play-out routes (commit 156cc9e).
-   * - ``MACRO_PLACEMENT_TCL`` of the section table glue runs
-     - ``syn/place_parts.tcl``, the lanes on an even grid of the core in name order, fixed
-     - the macro placer splits the cells of a run into two clusters of balanced weight, and with
-       eight lanes of 31,900 µm² beside 1,200 µm² of glue cells it found no split (MPL-0045, DL
-       section table glue, commit ecf5184)
    * - ``CTS_CLUSTER_DIAMETER``, ``CTS_CLUSTER_SIZE`` of glue runs
      - 20 µm, 10 sinks
      - the flops of a glue run sit in the channels between parts, and with the default clusters one
@@ -635,12 +630,8 @@ runs of both section tables were not started on commit 156cc9e, because their pa
 On commit ecf5184 the DL section table glue stopped in macro placement after 5 min of the placer
 (MPL-0045, no balanced partitioning for the clusters). The glue run holds eight lanes of
 178.5 × 178.5 µm and 1,200 µm² of standard cells in a core of 800 × 800 µm, and the placer found no
-two-way split of that cluster of balanced weight. The section table glue runs now set their lanes
-on a grid of three by three (``syn/place_parts.tcl``), with channels of 66 µm in the DL glue. The
-macro placement, cell rows and power grid steps of the DL glue pass with it, on a copy of the
-floorplan of that run. The power grid step warns that 67 crossings of the M7 stripes with the M6
-pins of the lanes got no via, where the two overlap only in part. Whether every lane pin is still
-reached is checked by ``syn/pnr_check.tcl`` at the end of a run, and has not been seen yet.
+two-way split of that cluster of balanced weight, so the lanes of a glue run must be placed by the
+floorplan itself.
 
 What was run
 ------------
@@ -659,8 +650,6 @@ What was run
 - The ingress from its clone on two cores in its own slot, beside the shared runs: the flow to
   global routing on commit 53c0437 (stopped there), then clock-tree synthesis and global routing
   on commit 9823820 with the placement kept (stopped in detailed routing).
-- The macro placement, cell rows and power grid steps of the DL section table glue with
-  ``syn/place_parts.tcl``, on a copy of the floorplan of its run on commit ecf5184.
 - No run of the UL capture glue, the transmit scheduler, the CSR, the jitter buffer or the weight
   stores has finished on the current RTL. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.

@@ -119,14 +119,6 @@ ifneq ($(GFH_PARTS),)
 export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 200}
 endif
 
-# PARTS OF THE SECTION TABLES
-# The macro placer splits the cells of a run into two clusters of balanced weight, and with eight
-# lanes of 31,900 um2 (DL) beside 1,200 um2 of glue cells it found no split and stopped (MPL-0045).
-# The section table glue runs set their lanes on an even grid of the core instead.
-ifneq ($(filter $(GFH_UNIT),gfh_sect_table_glue gfh_sect_table_dl_glue),)
-export MACRO_PLACEMENT_TCL = $(GFH_ROOT)/syn/place_parts.tcl
-endif
-
 # CLOCK TREE OF GLUE RUNS
 # The few flops of a glue run sit in the channels between the parts. With the default sink clusters
 # one leaf buffer drove flops spread between the parts over a long net and clocked them about 245 ps
