@@ -570,16 +570,14 @@ tree reached the macros' clock pins from a buffer near the root over a long net 
 delay and 459 ps of slew at the pin of the worst path), so the macros clocked late, and detailed
 routing took back most of what hold repair had added. A first run with a 10 ps hold margin failed
 by 5.6 ps on 8 macro pins for the same cause. Its port delays were still counted from the clock
-port. The third run takes the macros into the register tree (see "Settings"). The table below gives
+port.
+
+The third ingress run takes the macros into the register tree (see "Settings"). The table gives
 the clock pins of its eight RAM macro instances after clock-tree synthesis and hold repair, with
-parasitics estimated from placement, for the two settings that were tried on the same placement
-(commit 53c0437). With ``-no_insertion_delay`` alone, the macros joined the register tree but no
-cluster, and tree buffers of the fourth level drove them over long nets. That run was stopped in
-global routing, and clock-tree synthesis was repeated on its placement with the cluster limits of
-commit 9823820, from which the run continues. After global routing, repair found one endpoint
-under the hold margin and two slew violations and fixed them. The run was then stopped in detailed
-routing to keep the memory of the machine for the two shared layout runs, and it has not yet
-continued from there, so it has no routed figures.
+parasitics estimated from placement, for the two settings that were tried on one placement (commit
+53c0437). With ``-no_insertion_delay`` alone, the macros joined the register tree but no cluster,
+and buffers of the fourth tree level drove them over long nets. With the cluster limits of commit
+9823820 each macro clock pin hangs on a leaf buffer beside it.
 
 .. list-table::
    :header-rows: 1
@@ -595,14 +593,18 @@ continued from there, so it has no routed figures.
      - 67.8 to 134.2 µm
      - 90.5 to 318.3 ps
      - 759, 1,121
-     - 22.2
+     - 22.2 ps
    * - with clusters of 10 sinks and 50 µm
      - leaf buffers, fanout 3 to 10
      - 32.7 to 66.6 µm
      - 70.2 to 95.1 ps
      - 818, 1,326
-     - 23.5
+     - 23.5 ps
 
+The run with the cluster limits continued from the kept placement. After global routing, repair
+found one endpoint under the hold margin and two slew violations, and fixed them. The run was then
+stopped in detailed routing to keep the memory of the machine for the two shared layout runs, and
+it has no routed figures yet.
 
 The beamformer glue stopped in clock-tree synthesis twice, where hold repair reached its buffer
 limit. The failing endpoints are the flops of the weight delay lines (``g_skew[*].g_delay.w_line_r``),
@@ -621,11 +623,12 @@ as it enters, so the loss lies in the glue's net to the part and in the clock sk
 flop and the part, which the run did not separate.
 
 On commit 156cc9e both section lanes stopped in macro placement after a minute (MPL-0065, the
-movable cells do not fit in the macro placement area). The placer counts each RAM macro with its halo, and with 6 µm
-halos the macros alone need more than the core, 16,100 µm² of 15,600 µm² in the DL lane (14
-``fakeregfile_128x64`` and 6 ``fakeregfile_32x46``) and 29,100 µm² of 26,000 µm² in the UL lane (28
-and 6). The lanes now take a core at 20 % (commit ecf5184), on which the DL lane passes. The glue
-runs of both section tables were not started on commit 156cc9e, because their parts had no layout.
+movable cells do not fit in the macro placement area). The placer counts each RAM macro with its
+halo, and with 6 µm halos the macros alone need more than the core, 16,100 µm² of 15,600 µm² in the
+DL lane (14 ``fakeregfile_128x64`` and 6 ``fakeregfile_32x46``) and 29,100 µm² of 26,000 µm² in the
+UL lane (28 and 6). The DL lane now takes a core at 20 % (commit ecf5184), on which it passes, and
+the UL lane a core at 30 % with 3 µm halos (commit 0171113). The glue runs of both section tables
+were not started on commit 156cc9e, because their parts had no layout.
 
 On commit ecf5184 the DL section table glue stopped in macro placement after 5 min of the placer
 (MPL-0045, no balanced partitioning for the clusters). The glue run holds eight lanes of
