@@ -524,15 +524,15 @@ last step.
      - 12.2 GB
      - pass
    * - ``gfh_sect_lane_ul`` (part)
-     - 156cc9e
+     - 0171113
      - –
      - –
      - –
      - –
      - –
-     - 1 min to macro placement
-     - 0.4 GB
-     - stopped in macro placement
+     - 87 min to the final report
+     - 12.7 GB
+     - routed with no violation, stopped on an open VSS grid
    * - ``gfh_sect_table_dl_glue``
      - ecf5184
      - –
@@ -630,6 +630,14 @@ UL lane (28 and 6). The DL lane now takes a core at 20 % (commit ecf5184), on wh
 the UL lane a core at 30 % with 3 µm halos (commit 0171113). The glue runs of both section tables
 were not started on commit 156cc9e, because their parts had no layout.
 
+On commit 0171113 the UL section lane was routed with no violation and stopped in the final report
+step, whose power grid check found the VSS grid open (PSM-0069). The open shapes are the M1 VSS
+rails of a column of cell rows 1.9 µm wide, from 12.2 to 14.1 µm, between two columns of
+register-file macros that the macro placer had set 3.7 µm apart (from 4.0 to 12.4 µm and from 16.1
+µm on). No VSS stripe or via reaches these rails, and the placer had put hold buffers and fillers on
+them (more than 1,000 instances listed). VDD is connected throughout. Rows this narrow between
+macros must get no cells, or the macros must keep their halos apart. Its glue run was not started.
+
 On commit ecf5184 the DL section table glue stopped in macro placement after 5 min of the placer
 (MPL-0045, no balanced partitioning for the clusters). The glue run holds eight lanes of
 178.5 × 178.5 µm and 1,200 µm² of standard cells in a core of 800 × 800 µm, and the placer found no
@@ -649,7 +657,8 @@ What was run
 - ``make pnr`` on commit 156cc9e for the play-out, both section lanes and both section table glue
   runs, two runs at a time on three cores each.
 - ``make pnr`` on commit ecf5184 for both section lanes and both section table glue runs, two runs
-  at a time on three cores each. The DL lane passed and the DL glue stopped in macro placement.
+  at a time on three cores each, with the UL lane on commit 0171113. The DL lane passed, the DL
+  glue stopped in macro placement and the UL lane in its final report.
 - The ingress from its clone on two cores in its own slot, beside the shared runs: the flow to
   global routing on commit 53c0437 (stopped there), then clock-tree synthesis and global routing
   on commit 9823820 with the placement kept (stopped in detailed routing).
