@@ -544,7 +544,7 @@ last step.
      - 0.9 GB
      - stopped in macro placement
    * - ``gfh_sect_table_glue``
-     - 156cc9e
+     - 156cc9e and 0171113
      - –
      - –
      - –
