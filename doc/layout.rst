@@ -632,11 +632,13 @@ were not started on commit 156cc9e, because their parts had no layout.
 
 On commit 0171113 the UL section lane was routed with no violation and stopped in the final report
 step, whose power grid check found the VSS grid open (PSM-0069). The open shapes are the M1 VSS
-rails of a column of cell rows 1.9 µm wide, from 12.2 to 14.1 µm, between two columns of
-register-file macros that the macro placer had set 3.7 µm apart (from 4.0 to 12.4 µm and from 16.1
-µm on). No VSS stripe or via reaches these rails, and the placer had put hold buffers and fillers on
-them (more than 1,000 instances listed). VDD is connected throughout. Rows this narrow between
-macros must get no cells, or the macros must keep their halos apart. Its glue run was not started.
+rails of a column of cell rows 1.9 µm wide, from 12.2 to 14.1 µm, between a column of
+``fakeregfile_32x46`` macros (4.0 to 10.1 µm) and a column of ``fakeregfile_128x64`` macros (from
+16.1 µm). The macro placer set the two columns 6 µm apart, their two 3 µm halos, and the platform
+keeps cell rows 2 µm from a macro (``MACRO_ROWS_HALO_X``), so a column of rows remained between
+them that no VSS stripe or via reaches. The placer had put hold buffers and fillers on it (more
+than 1,000 instances listed), and VDD is connected throughout. Rows that keep at least the macro
+halo from every macro would leave no such column. Its glue run was not started.
 
 On commit ecf5184 the DL section table glue stopped in macro placement after 5 min of the placer
 (MPL-0045, no balanced partitioning for the clusters). The glue run holds eight lanes of
