@@ -84,6 +84,10 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
      - the macro placer puts RAM macros against the core edge, and with 2 µm the channel between a
        macro and the pins of that edge overflowed in global routing (the play-out, commit 509e1d6,
        33 edges within 8 µm of the left die edge). With 6 µm the play-out routes (commit 156cc9e).
+   * - ``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y`` of the UL section lane
+     - 3 µm, the macro halo of the lane (2 µm elsewhere, the platform's)
+     - with rows 2 µm from each macro, two macro columns set halo to halo left a column of rows
+       1.9 µm wide that no VSS stripe reached (commit 0171113)
    * - ``CTS_CLUSTER_DIAMETER``, ``CTS_CLUSTER_SIZE`` of glue runs
      - 20 µm, 10 sinks
      - the flops of a glue run sit in the channels between parts, and with the default clusters one
@@ -637,8 +641,10 @@ rails of a column of cell rows 1.9 µm wide, from 12.2 to 14.1 µm, between a co
 16.1 µm). The macro placer set the two columns 6 µm apart, their two 3 µm halos, and the platform
 keeps cell rows 2 µm from a macro (``MACRO_ROWS_HALO_X``), so a column of rows remained between
 them that no VSS stripe or via reaches. The placer had put hold buffers and fillers on it (more
-than 1,000 instances listed), and VDD is connected throughout. Rows that keep at least the macro
-halo from every macro would leave no such column. Its glue run was not started.
+than 1,000 instances listed), and VDD is connected throughout. The rows of the UL lane now keep
+3 µm from a macro. On a copy of the macro placement of that run, the cell row step then leaves no
+row narrower than 3 µm (724 rows), where 2 µm left 4,335 of 5,085 rows narrower than that. The lane
+has not been laid out again. Its glue run was not started.
 
 On commit ecf5184 the DL section table glue stopped in macro placement after 5 min of the placer
 (MPL-0045, no balanced partitioning for the clusters). The glue run holds eight lanes of

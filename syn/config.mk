@@ -112,6 +112,15 @@ else
 export MACRO_PLACE_HALO = 2 2
 endif
 
+# CELL ROWS OF THE UL SECTION LANE
+# The platform keeps cell rows 2 um from a macro. The UL lane keeps 3 um macro halos, so two macro
+# columns set halo to halo left a column of rows 1.9 um wide between them, which no VSS stripe
+# reached, and the power grid check failed on the cells placed there. Its rows keep the halo.
+ifeq ($(GFH_UNIT),gfh_sect_lane_ul)
+export MACRO_ROWS_HALO_X = 3
+export MACRO_ROWS_HALO_Y = 3
+endif
+
 # PLACEMENT OF GLUE RUNS
 # Repair can put a buffer of a long net over a part, more than 25 um from the nearest free row, which is
 # past the default reach of detailed placement (500 sites, 100 rows), so glue runs allow twice that.
