@@ -607,8 +607,9 @@ and buffers of the fourth tree level drove them over long nets. With the cluster
 
 The run with the cluster limits continued from the kept placement. After global routing, repair
 found one endpoint under the hold margin and two slew violations, and fixed them. The run was then
-stopped in detailed routing to keep the memory of the machine for the two shared layout runs, and
-it has no routed figures yet.
+stopped in detailed routing to keep the memory of the machine for the two shared layout runs. It
+was started again from detailed routing once they had finished, and its routed figures are not in
+yet.
 
 The beamformer glue stopped in clock-tree synthesis twice, where hold repair reached its buffer
 limit. The failing endpoints are the flops of the weight delay lines (``g_skew[*].g_delay.w_line_r``),
@@ -669,7 +670,7 @@ What was run
   glue stopped in macro placement and the UL lane in its final report.
 - The ingress from its clone on two cores in its own slot, beside the shared runs: the flow to
   global routing on commit 53c0437 (stopped there), then clock-tree synthesis and global routing
-  on commit 9823820 with the placement kept (stopped in detailed routing).
+  on commit 9823820 with the placement kept, then detailed routing (running).
 - No run of the UL capture glue, the transmit scheduler, the CSR, the jitter buffer or the weight
   stores has finished on the current RTL. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.
