@@ -56,8 +56,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(patsubst %_WC.lib,%_BC.lib,$(ADDITIONAL_LIBS))
 
 # LAYOUT
-# Every run is laid out with the same settings, except for the power grid of parts and glue runs
-# (below). A unit past 40,000 cells is laid out at the reduced sizes of the package, and only in
+# Every run is laid out with the same settings, except where a block below names a kind of run or
+# a unit. A unit past 40,000 cells is laid out at the reduced sizes of the package, and only in
 # layout runs, or in parts at full size: each part on its own, and the rest of the unit (its glue
 # run) with the parts as black boxes, which take the abstract views that the part runs write.
 GFH_REDUCED_UNITS ?= gfh_csr gfh_dl_jb gfh_weight_store gfh_weight_store_ul
