@@ -56,8 +56,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(patsubst %_WC.lib,%_BC.lib,$(ADDITIONAL_LIBS))
 
 # LAYOUT
-# Every run is laid out with the same settings, except for the power grid of parts and glue runs
-# (below). A unit past 40,000 cells is laid out at the reduced sizes of the package, and only in
+# Every run is laid out with the same settings, except where a block below names a kind of run or
+# a unit. A unit past 40,000 cells is laid out at the reduced sizes of the package, and only in
 # layout runs, or in parts at full size: each part on its own, and the rest of the unit (its glue
 # run) with the parts as black boxes, which take the abstract views that the part runs write.
 GFH_REDUCED_UNITS ?= gfh_csr gfh_dl_jb gfh_weight_store gfh_weight_store_ul
@@ -112,6 +112,15 @@ else
 export MACRO_PLACE_HALO = 2 2
 endif
 
+# CELL ROWS OF THE UL SECTION LANE
+# The platform keeps cell rows 2 um from a macro. The UL lane keeps 3 um macro halos, so two macro
+# columns set halo to halo left a column of rows 1.9 um wide between them, which no VSS stripe
+# reached, and the power grid check failed on the cells placed there. Its rows keep the halo.
+ifeq ($(GFH_UNIT),gfh_sect_lane_ul)
+export MACRO_ROWS_HALO_X = 3
+export MACRO_ROWS_HALO_Y = 3
+endif
+
 # PLACEMENT OF GLUE RUNS
 # Repair can put a buffer of a long net over a part, more than 25 um from the nearest free row, which is
 # past the default reach of detailed placement (500 sites, 100 rows), so glue runs allow twice that.
@@ -126,6 +135,21 @@ endif
 ifneq ($(GFH_PARTS),)
 export CTS_CLUSTER_DIAMETER = 20
 export CTS_CLUSTER_SIZE = 10
+endif
+
+# CLOCK TREE AND SLEW OF THE INGRESS
+# The clock tree gives RAM macros a tree of their own from the clock root, and it clusters no macro
+# clock pins when there are ten or fewer. The ingress then clocked one register-file macro from a
+# buffer near the root over a long net (193 ps of wire delay, 459 ps of slew), and routing left it
+# 1.2 ps short of hold at the write enables. Without insertion delays the macros join the register
+# tree. Its clusters must then be limited by size and diameter, because under the default limit on
+# cluster capacitance a macro clock pin (25 fF) stays alone and hangs on a tree net of its own. Each
+# macro then takes a leaf buffer of the flops around it. Routing also left six pins past their slew
+# limit by up to 13.1 ps, so the ingress repairs slew with a 20 % margin.
+ifeq ($(GFH_UNIT),gfh_ingress)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
+	-sink_clustering_size 10 -sink_clustering_max_diameter 50
+export SLEW_MARGIN = 20
 endif
 
 # SETTINGS
