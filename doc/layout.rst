@@ -232,8 +232,9 @@ laid out on its own. The glue run of the unit lays out the rest of it with the p
   corner. The glue run places the parts as macros and times the paths through them with those
   models, so a path from one part to another is checked in the glue run.
 - Identical instances are laid out once. The eight lanes of a section table are one run, and the
-  beamformer and combiner share one run of ``gfh_cmac``, which has no parameters. The lanes of the
-  two section tables differ in ``UL``, so each table has its own lane run.
+  four chains of the beamformer and of the combiner are one run each. Every chain registers its
+  inputs and outputs, so a glue run has no flop between a port and a part. The lanes of the two
+  section tables differ in ``UL``, so each table has its own lane run.
 - ``GFH_PARTS_<glue run>`` in ``syn/config.mk`` lists the parts of each glue run. ``make pnr`` lays
   out the parts ahead of their glue runs, in place of the five whole units.
 - Every part and glue run fits at full size, so none of them takes the reduced sizes, and the five
@@ -264,28 +265,28 @@ run counts one cell for each black box.
      - Cells
      - Macros
    * - ``gfh_dl_beamformer``
-     - ``gfh_cmac``
-     - ``gfh_cmac``
-     - 16
-     - 8,097
+     - ``gfh_bf_chain``
+     - ``gfh_bf_chain``
+     - 4
+     - 29,040
      - 0
    * -
      - ``gfh_dl_beamformer_glue``
      - ``gfh_dl_beamformer``
      - 1
-     - 1,389
+     - 103
      - 0
    * - ``gfh_ul_combiner``
-     - ``gfh_cmac``
-     - ``gfh_cmac``
-     - 16
-     - the run above
+     - ``gfh_comb_chain``
+     - ``gfh_comb_chain``
+     - 4
+     - 30,183
      - 0
    * -
      - ``gfh_ul_combiner_glue``
      - ``gfh_ul_combiner``
      - 1
-     - 3,967
+     - 132
      - 0
    * - ``gfh_sect_table``
      - ``gfh_sect_lane_ul``
@@ -326,9 +327,10 @@ run counts one cell for each black box.
 
 For the parts and glue runs, the following was run.
 
-- The counts above are from the flow's synthesis step on commit 5ef33b0. The ``gfh_cmac`` count is that
-  of the cell before its multiplies were rebuilt from Booth partial products. The rebuilt cell
-  gave 6,861 cells in a synthesis run of the flow on its own, on commit 2aa9eb2.
+- The counts above are from the flow's synthesis step on commit 5ef33b0, except those of the
+  beamformer and combiner, which are from commit ad821d5, where each is built of four chain
+  modules. Before it, both units were sixteen ``gfh_cmac`` parts around glue runs that held the
+  operand skew lines, and both glue runs failed layout twice (see "Results").
 - A glue run was synthesized up to the netlist of Yosys, because the next step of the flow links
   the netlist to the abstract views, which only a finished part run writes.
 - The five glue netlists were linked to timing models written from the synthesized netlists of the

@@ -247,14 +247,16 @@ at least half its processor time, and the older 2-core runs above already used 1
   laid out.
 - The DL section-table glue run stopped in macro placement on its first attempt (MPL-0045, no
   balanced partitioning of the clusters) with its eight lane parts in a die of 802 µm square. The
-  UL glue run takes the same placement.
-- `gfh_ingress` misses hold at the fast corner after two layout runs: by 5.6 ps on 8 RAM-macro pins
-  with a 10 ps hold margin, and by 1.2 ps on 2 write-enable pins of one register-file macro with
-  25 ps (the best figure, commit 55fd50c). Every other check passes (setup 107.1 ps). The clock tree
-  reaches the macros' clock pins over a long net (193 ps of wire delay), and detailed routing takes
-  back the hold repair. It also has 6 max-slew violations, which the layout check now fails. The fix
-  belongs in the clock tree of the macros and has not been made. Its runs predate the present port
-  delays.
+  UL glue run takes the same placement and has not run, because its lane has no layout.
+- The UL section lane routed with no violation on its first attempt and then failed the supply
+  check (VSS open), because two macro columns left a column of cell rows 1.9 µm wide that no VSS
+  stripe reached. Its rows now keep 3 µm from the macros, which has not yet been laid out.
+- `gfh_ingress` missed hold at the fast corner in two layout runs, by 1.2 ps at best on 2
+  write-enable pins of one register-file macro (commit 55fd50c, setup 107.1 ps), with 6 max-slew
+  violations. Its clock tree hung the macros on long nets from near the root. The ingress now takes
+  clock-tree settings of its own (`syn/config.mk`), with which every macro clock pin has a leaf
+  buffer on a net of at most 67 µm and a slew of at most 95 ps after clock-tree synthesis. Its third
+  layout with them had not finished when this was written (`doc/layout.rst`).
 - Parts route their signals on M2 to M6 only, so that the glue run can reach their M6 supply pins
   from M7. This was shown on a small trial design. The glue runs of the block passed the power grid
   step with their parts placed but stopped before routing, so the supply check has not yet run on
