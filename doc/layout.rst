@@ -111,6 +111,10 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
      - the platform's (M1 and M2 rails, M5 and M6 stripes, supply pins on M6, RAM macros connected
        from M4 to M5), with M7 stripes added in glue runs
      - the M7 stripes of a glue run reach the supply pins of its parts on M6
+   * - floorplan of the section-table glue runs
+     - lanes locked in two rows of four (``syn/lane_grid.tcl``), 40 µm channels, core sized to the
+       grid, ports on the top and bottom edges
+     - sized by utilization, the core was 800 µm square and the macro placer stopped (MPL-0045)
 
 The constraint file is the one of the synthesis runs, with no change for layout. Resets keep their
 ideal driver at the port, and the flow buffers them like any other high-fanout net. The check

@@ -168,6 +168,36 @@ ifeq ($(GFH_UNIT),gfh_sect_lane_ul)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 3 3
 endif
+
+# FLOORPLAN OF THE SECTION TABLES
+# The glue of a section table is small beside its eight lanes. Sized by utilization, its core came
+# out 800 um square, and the macro placer found no balanced partitioning of the lanes in it
+# (MPL-0045). The lanes are placed instead by lane_grid.tcl, in two rows of four that face one
+# horizontal and two vertical channels, and the core is sized to that grid from the lane's abstract
+# view, with bands above and below for the ports. The ports stay off the left and right edges,
+# because a route from there would have to cross a lane, and the one layer over the lanes (M7) is
+# vertical.
+GFH_LANE_TABLES = gfh_sect_table_glue gfh_sect_table_dl_glue
+ifneq ($(filter $(GFH_UNIT),$(GFH_LANE_TABLES)),)
+ifneq ($(GFH_PART_HOME),)
+export MACRO_PLACEMENT_TCL = $(GFH_ROOT)/syn/lane_grid.tcl
+export GFH_LANE_CHANNEL = 40
+export GFH_LANE_GAP = 4
+GFH_LANE_BAND = 20
+GFH_LANE_EDGE = 2
+GFH_LANE_LEF = $(call gfh_part_file,$(GFH_PARTS),$(call gfh_module,$(GFH_PARTS)).lef)
+GFH_LANE_AREA := $(shell awk -v channel=$(GFH_LANE_CHANNEL) -v gap=$(GFH_LANE_GAP) \
+	-v band=$(GFH_LANE_BAND) -v edge=$(GFH_LANE_EDGE) '$$1 == "SIZE" { \
+	x = 4 * $$2 + 2 * channel + gap + 2 * edge; y = 2 * $$4 + channel + 2 * band; \
+	printf "%.3f %.3f %.3f %.3f", edge + x, edge + y, 2 * edge + x, 2 * edge + y; exit }' \
+	$(GFH_LANE_LEF))
+export CORE_UTILIZATION :=
+export CORE_AREA = $(GFH_LANE_EDGE) $(GFH_LANE_EDGE) $(wordlist 1,2,$(GFH_LANE_AREA))
+export DIE_AREA = 0 0 $(wordlist 3,4,$(GFH_LANE_AREA))
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+endif
+endif
+
 export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT = 100
 
