@@ -1,9 +1,9 @@
 # LANE GRID
-# The lanes are placed in two rows of four, lane s in row s / 4 and column s mod 4. The signal
-# pins of a lane sit mostly on its left edge, and its clock pin on its bottom edge near that corner.
-# Lanes are mirrored so that the columns face two vertical channels in pairs and the rows face the
-# horizontal channel between them, where the glue is placed. Mirrored lanes stand back to back with
-# a small gap between the vertical channels. The grid is centered in the core.
+# The lanes are placed in two rows of four, lane s in row s / 4 and column s mod 4. A lane has its
+# pins mostly on its left and bottom edges, so the lanes are mirrored until their left edges face
+# two vertical channels in pairs and their bottom edges face the horizontal channel between the
+# rows, where the glue is placed. Mirrored lanes stand back to back with a small gap between the
+# vertical channels. The grid is centered in the core.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
