@@ -182,7 +182,7 @@ ifneq ($(filter $(GFH_UNIT),$(GFH_LANE_TABLES)),)
 ifneq ($(GFH_PART_HOME),)
 export MACRO_PLACEMENT_TCL = $(GFH_ROOT)/syn/lane_grid.tcl
 export GFH_LANE_CHANNEL = 40
-export GFH_LANE_GAP = 4
+export GFH_LANE_GAP = 40
 GFH_LANE_BAND = 20
 GFH_LANE_EDGE = 2
 GFH_LANE_LEF = $(call gfh_part_file,$(GFH_PARTS),$(call gfh_module,$(GFH_PARTS)).lef)

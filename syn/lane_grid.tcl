@@ -2,8 +2,8 @@
 # The lanes are placed in two rows of four, lane s in row s / 4 and column s mod 4. A lane has its
 # pins mostly on its left and bottom edges, so the lanes are mirrored until their left edges face
 # two vertical channels in pairs and their bottom edges face the horizontal channel between the
-# rows, where the glue is placed. Mirrored lanes stand back to back with a small gap between the
-# vertical channels. The grid is centered in the core.
+# rows, where the glue is placed. The inner lanes stand back to back across a middle channel, which
+# takes the routes between the glue and the ports. The grid is centered in the core.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
