@@ -247,7 +247,14 @@ at least half its processor time, and the older 2-core runs above already used 1
   laid out.
 - The DL section-table glue run stopped in macro placement on its first attempt (MPL-0045, no
   balanced partitioning of the clusters) with its eight lane parts in a die of 802 µm square. The
-  UL glue run takes the same placement and has not run, because its lane has no layout.
+  glue runs now lock the lanes in a grid of two rows of four (`syn/lane_grid.tcl`). With it the DL
+  glue passed macro and global placement, and a global route of the placed design, made outside the
+  flow before clock-tree synthesis, had no overflow. The flow was not run past placement. Before
+  clock-tree synthesis it misses setup by up to 519 ps on paths that the section table's RTL must
+  fix: the lane hold input from the carrier settings through the carrier-change logic, the symbol
+  input broadcast to all lanes, a lane's full flag through the admit logic back to its push in the
+  same cycle, and the list outputs through a mux of the lanes. The UL glue run has not run, because
+  its lane has no layout.
 - The UL section lane routed with no violation on its first attempt and then failed the supply
   check (VSS open), because two macro columns left a column of cell rows 1.9 µm wide that no VSS
   stripe reached. Its rows now keep 3 µm from the macros, which has not yet been laid out.
