@@ -80,6 +80,18 @@ module gfh_tb_tests_ul_mtu;
     strobe_skew = cyc_now() - 1 - air_cyc;
   endtask
 
+  // Length of a commit that changes nothing, setup cycle to PREADY
+  task automatic measure_commit(output int length);
+    longint start;
+    longint ready;
+    /*verilator no_inline_task*/
+    @(posedge tb_top.clk);
+    start = cyc_now() + 1;
+    commit_at(start, ready);
+    length = int'(ready - start);
+    tb_top.u_env.expect_reason(RSN_NONE, "ETH commit");
+  endtask
+
   // ETH commit word written so that the access starts in a given cycle
   task automatic commit_at(longint start_cyc, output longint ready);
     logic [31:0] rdata;
@@ -153,16 +165,7 @@ module gfh_tb_tests_ul_mtu;
       rx_monitor();
     join_none
 
-    // Length of a commit that changes nothing
-    begin
-      longint start;
-      longint ready;
-      @(posedge tb_top.clk);
-      start = cyc_now() + 1;
-      commit_at(start, ready);
-      commit_length = int'(ready - start);
-      tb_top.u_env.expect_reason(RSN_NONE, "ETH commit");
-    end
+    measure_commit(commit_length);
 
     tb_top.u_env.lock_before(first, LEAD);
     tb_top.u_tests_ul.wait_ul_open(first);

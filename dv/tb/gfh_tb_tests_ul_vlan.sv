@@ -124,16 +124,7 @@ module gfh_tb_tests_ul_vlan;
       rx_monitor();
     join_none
 
-    // Length of a commit that changes nothing
-    begin
-      longint start;
-      longint ready;
-      @(posedge tb_top.clk);
-      start = cyc_now() + 1;
-      tb_top.u_tests_ul_mtu.commit_at(start, ready);
-      commit_length = int'(ready - start);
-      tb_top.u_env.expect_reason(RSN_NONE, "ETH commit");
-    end
+    tb_top.u_tests_ul_mtu.measure_commit(commit_length);
 
     tb_top.u_env.lock_before(first, LEAD);
     tb_top.u_tests_ul.wait_ul_open(first);
