@@ -1506,3 +1506,174 @@ The release rules that lie outside the tests are not all met:
 - ``make gate`` passes ``dl_basic`` and ``ul_basic`` with 9 of the 15 units as netlists, the
   beamformer and combiner among them, and the X check of the whole netlist, on the RTL of commit
   f0e1d72. The whole netlist did not build in Verilator here (see the gate-level note).
+
+CI run time
+-----------
+
+``make ci`` starts ``test``, ``lint``, ``elab`` and ``formal`` at once. Coverage and the mutants run
+beside them and beside each other at the lowest priority (``nice -n 19``), so they take the cores
+that the 40-slot run and the other tests leave idle without slowing them down. On two cores they
+mostly wait until ``make test`` ends. The time limits of the tests and mutants count processor time,
+which a run that waits for a core does not use. Every Verilator build compiles through one ccache in
+``build/ccache``, so the simulator runtime is compiled once per run and the mutant builds reuse every
+file that their fault leaves unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cores
+     - Wall time
+     - CPU time
+   * - ``.ci/run`` (``make ci``) on a clean clone of commit 09a1bac, empty ``HOME``, 114 passing
+       runs in ``make test`` and no known issue
+     - 4 (``JOBS=4``), beside two layout runs (6 cores), gate-level and layout-check builds and
+       other tests on 8 cores
+     - 58.5 min
+     - 204.7 min
+   * - ``.ci/run`` (``make ci``) on a clean clone of commit 5d12878, empty ``HOME``, 111 passing
+       runs in ``make test`` and no known issue
+     - 4 (``JOBS=4``), beside two layout runs (6 cores), synthesis, gate-level builds and other
+       tests on 8 cores
+     - 55.8 min
+     - 173.0 min
+   * - ``.ci/run`` (``make ci``) on a clean clone of commit 0685de5, empty ``HOME``, 102 passing
+       runs in ``make test`` and 1 listed known issue
+     - 4 (``JOBS=4``), beside two layout runs (6 cores), synthesis and other tests, load 11 to 20
+       on 8 cores
+     - 58.0 min
+     - 176.4 min
+   * - ``.ci/run`` (``make ci``) on a clean clone of commit 2393c0b, empty ``HOME``, 87 top-level
+       tests
+     - 8 (``JOBS=8``), layout runs stopped throughout, gate-level runs of 2 cores beside it for
+       about 12 of its minutes
+     - 30.5 min
+     - 175.5 min
+   * - ``.ci/run`` on a clean clone of commit 83f0586, targets one after another
+     - 6 of 8 (``JOBS=6``), load 7 to 15
+     - 53.7 min
+     - 116.1 min
+   * - lint, elab, test and coverage, commit 66e1d53, pinned to 2 cores
+     - 2 (``JOBS=2``)
+     - 48.3 min
+     - 90.0 min
+   * - formal and mutants, commit 1bdf9a8, pinned to 2 cores
+     - 2 (``JOBS=2``)
+     - 19.7 min
+     - 37.2 min
+
+The first run is the latest of the whole command, and all six targets passed. The first three ran
+on a busy machine, so their wall times say little about an idle one. The fourth is the latest run of
+8 idle cores, before the changes below. The CPU times are those of ``.ci/run`` and everything it
+started. The command has not been timed on 2 cores.
+
+Nearly all of the 2393c0b run's processor time went to simulation and to C++ compiles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the 2393c0b run
+     - CPU time
+     - Make target
+   * - 40-slot run
+     - 17.1 min
+     - ``make test``
+   * - Other unit and top-level tests
+     - 32.5 min
+     - ``make test``
+   * - The same tests in the instrumented build
+     - 51.2 min
+     - ``make coverage``
+   * - Proofs
+     - 1.9 min
+     - ``make formal``
+   * - Builds, mutants, lint, elaboration and reports
+     - about 73 min
+     - all
+
+We timed single pieces at ``JOBS=2`` on this machine with two layout runs (6 cores) and other work
+busy beside them. The load was 12 to 15 on 8 cores, so a single run can vary by 30% in CPU time and
+only runs side by side are compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - CPU time
+     - Wall time
+     - Make target
+   * - Top-level testbench build, C++ ``-O2``
+     - 408 s
+     - 4.0 min
+     - ``make test``
+   * - The same at ``-O1`` (not adopted, its runs took about 7% longer side by side)
+     - 204 s
+     - 2.4 min
+     -
+   * - Top-level coverage build at ``-O1``
+     - 252 s
+     - 2.7 min
+     - ``make coverage``
+   * - The same at ``-O2`` (not adopted, its runs were no faster)
+     - 510 s
+     - 6.4 min
+     -
+   * - Beamformer unit testbench build, ``-O2``
+     - 73 s
+     - 1.2 min
+     - ``make test``
+   * - Simulator runtime (four files at ``-O2``), compiled in every build before
+     - 25 s
+     -
+     - all
+   * - Mutant baseline (top level and ingress unit) and rows M02, M04 and M14, empty cache
+     - 592 s
+     - 6.2 min
+     - ``make mutants``
+   * - Baseline and row M02 again, cache filled
+     - 69 s
+     - 1.1 min
+     - ``make mutants``
+   * - Baseline (top level, ingress and compressor units) and rows M02, M04 and M11, in the cache
+       of a test build
+     - 377 s
+     - 3.8 min
+     - ``make mutants``
+   * - Lint at both sizes
+     - 31 s
+     - 0.5 min
+     - ``make lint``
+   * - Elaboration checks
+     - 54 s
+     - 0.9 min
+     - ``make elab``
+   * - ``dl_beam_partial`` in the test build and in the coverage build
+     - 60 s and 97 s
+     -
+     - ``make test``, ``make coverage``
+
+A mutant row whose fault leaves the design's main header alone costs about 25 s of Verilator time
+and a few recompiled files. A row that changes the header (M14, M18 and M23) misses the cache in
+every file and takes as long as a baseline build.
+
+A profile of the 40-slot run puts 78% of its time in the design's clocked logic and concurrent
+assertions, which Verilator evaluates together, 9% in the sampling and assertion-control calls of
+the assertions and under 4% in the testbench processes and the C model. The C++ optimization level
+hardly changes it, so its rate is bound by the design and its assertions, not by the testbench.
+
+These changes followed:
+
+- Every build goes through one ccache, and the simulator runtime is always compiled at ``-O2``, so
+  it is compiled once per run for the plain builds and once for the instrumented ones.
+- ``make test`` builds the unit testbenches and the register check beside the top level, so the
+  40-slot run no longer waits for five unit builds and the register build one after another.
+- Coverage and the mutants run side by side rather than one after the other, so the mutants use
+  the cores that the longest coverage runs leave idle.
+
+Measured the same way, the builds of ``make test`` (top level, five units and the register check)
+went from 786 s of CPU time and 7.9 minutes to 739 s and 5.8 minutes, and the builds of
+``make coverage`` from 623 s and 4.7 minutes to 562 s and 4.3 minutes. Coverage runs with the
+``-O2`` runtime took as long as before, within the noise of three runs side by side. On 8 cores the
+wall time should fall further, because the mutants of the 2393c0b run started only when coverage
+ended and took its last 8.3 minutes. On 2 cores ``make ci`` takes at least half its processor time,
+and the older 2-core runs above already used 127 CPU minutes.
