@@ -272,7 +272,7 @@ shows that the behaviour holds.
      - low
      - ``make ci`` starts the 40-slot run first and runs the other targets beside it, coverage and
        mutants at the lowest priority. Each target still fails the command on its own failure.
-     - ``.ci/run`` timed on a clean clone (README, "CI time")
+     - ``.ci/run`` timed on a clean clone (test plan, "CI run time")
    * - The two RAM wrappers repeated the macro-shape selection, and the constant functions of
        ``gfh_cmac`` had no coverage exclusion.
      - low

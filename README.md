@@ -49,8 +49,9 @@ token-bucket shaper.
 - Egress with header builder, realigner, frame store and sequence stamping on the MAC side.
 - APB4 registers with configuration validation, 128 saturating counters and interrupts.
 
-The specification is `doc/interface.rst` with the register map in `doc/registers.rst`. Unit notes are in
-`doc/design/`, the test plan in `doc/test_plan.rst` and the review table in `doc/design_review.rst`. The C
+The documents in `doc/` are the interface specification ("Gascoyne-FH interface specification"),
+the register map ("Gascoyne-FH registers"), one design note per unit, the top-level test plan, the
+design review, and the notes "Synthesis and timing", "Layout" and "Gate-level simulation". The C
 register header is `include/gfh_regs.h`.
 
 ## Building and testing
@@ -68,19 +69,14 @@ Test command: `make ci`
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make numerics` | the numerical-accuracy target alone |
 | `make full-load` | the 40-slot run of both carriers and directions alone, which `make test` also runs |
-| `make synth` | ASAP7 synthesis and timing of the 15 unit instances with the OpenROAD flow, outside CI, results in `doc/synthesis.rst` |
+| `make synth` | ASAP7 synthesis and timing of the 15 unit instances with the OpenROAD flow, outside CI |
 | `make sta-top` | timing of the paths between units, on the unit netlists linked under the top level, outside CI |
-| `make pnr` | layout of every unit with the OpenROAD flow, two at a time, outside CI, results in `doc/layout.rst` |
-| `make gate` | one top-level test and the X check from reset on the netlists of `make synth`, outside CI, results in `doc/gate_level.rst` |
+| `make pnr` | layout of every unit with the OpenROAD flow, two at a time, outside CI |
+| `make gate` | one top-level test and the X check from reset on the netlists of `make synth`, outside CI |
 
-`make ci` starts test, lint, elab and formal at once. Coverage and the mutants run beside them and
-beside each other at the lowest priority (`nice -n 19`), so they take the cores that the 40-slot run
-and the other tests leave idle without slowing them down. On two cores they mostly wait until
-`make test` ends. `JOBS`, by default the number of cores, sets the parallel runs and build jobs of
-each target. The time limits of the tests and mutants count processor time, which a run that waits
-for a core does not use. Every Verilator build compiles through one ccache in `build/ccache`, so the
-simulator runtime is compiled once per run and the mutant builds reuse every file that their fault
-leaves unchanged.
+`make ci` starts test, lint, elab and formal at once, and runs coverage and the mutants beside them
+at the lowest priority. `JOBS`, by default the number of cores, sets the parallel runs and build jobs of
+each target. The run times of CI are in the test plan ("CI run time").
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Bitwuzla, eqy, ccache,
 Python 3 with NumPy, the OpenROAD flow scripts with ASAP7 and Icarus Verilog 13. `.ci/run` installs
@@ -100,185 +96,110 @@ the Debian packages it needs and runs the test command.
 | DL at the section limit, 64 sections of 4 or 5 PRBs per stream, one U-plane frame each | zero drops and underruns, bit-exact | 0 drops, 0 underruns, bit-exact over 14 symbols | `make test` (`dl_small_frames`) |
 | UL at the section limit, shaper at 20 Gb/s | within 30 us | worst 17.88 us, burst peak 5,422 of 23,000 bytes | `make test` (`ul_small_frames`) |
 | Longest APB access | stated in the register map | 30 cycles, asserted in every test | `make test` (`csr_access_bound`) |
+| Jitter buffer ring and valid bitmap, 2 PRBs per symbol | proof at small sizes | proved by k-induction (k = 4 and 8) | `make formal` |
+| Shaper bound, rate and bucket fixed | proof at small sizes | proved by k-induction (k = 8) | `make formal` |
+| Shaper grant rule with the bucket and rate written at run time | proof at small sizes | proved by k-induction (k = 8) | `make formal` |
+| Egress sequence IDs through cuts and resets | proof at small sizes | proved by k-induction (k = 12) | `make formal` |
+| Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,645 of 3,652) and 99.4% of branches (1,418 of 1,426) after 33 listed exclusions, every cover point hit but 1 excluded with its reason | `make coverage` |
+| Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
+| Setup at the slow corner, 15 unit instances (1,010,907 cells) before placement | no negative slack | every unit meets setup, the beamformer with 510.1 ps and the combiner with 608.3 ps to spare | `make synth` |
+| Paths between units, unit netlists of commit f0e1d72 | no negative setup slack at the slow corner or hold slack at the fast corner | every crossing meets both, the closest by 221.1 ps (uplink section table into the transmit scheduler) and 9.8 ps (beamformer into the play-out FIFO) | `make sta-top` |
+| Top-level tests on netlists, nine units (time base, CSR, ingress, decompressor, beamformer, combiner, play-out, transmit scheduler, egress), RTL of commit f0e1d72 | one top-level test passes | `dl_basic` and `ul_basic` pass | `make gate` |
+| Top-level tests on the netlists of the other six units, one unit or pair per build, commits 156cc9e and e1efc61 (UL capture) | one top-level test passes | `dl_basic` and `ul_basic` pass in all four builds | `make gate` (`gate-test` with `GATE_UNITS`) |
+| X check of the whole netlist in Icarus, RTL of commit f0e1d72 | every control output known after a reset from X | passes | `make gate` |
 
 `make test` starts the full-load run first and runs the other tests beside it, and prints one line per
 target with its figure and verdict. The MAC model spaces frames as a 25GbE line does, with 24 bytes of
 preamble, FCS and gap per frame, in both directions. The burst bound counts frame bytes at the MAC TX
-port, as the shaper does.
+port, as the shaper does. Per-unit coverage, the cover points and every mutant row's outcome are in
+the test plan. The commit of each synthesis figure is in "Synthesis and timing", and the gate-level
+runs are described in "Gate-level simulation".
 
-### Proofs, coverage and mutants
+## Layout
 
-| Check | Result | Make target |
-|---|---|---|
-| Jitter buffer ring and valid bitmap, 2 PRBs per symbol | proved by k-induction (k = 4 and 8) | `make formal` |
-| Shaper bound, rate and bucket fixed | proved by k-induction (k = 8) | `make formal` |
-| Shaper grant rule with the bucket and rate written at run time | proved by k-induction (k = 8) | `make formal` |
-| Egress sequence IDs through cuts and resets | proved by k-induction (k = 12) | `make formal` |
-| Line and branch coverage over `rtl/` | 99.8% of lines (3,645 of 3,652) and 99.4% of branches (1,418 of 1,426) after 33 listed exclusions, every cover point hit but 1 excluded with its reason | `make coverage` |
-| Mutants | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
+`make pnr` lays out each unit on its own, from one flow configuration and one SDC. The top level is
+not laid out. Units of up to 40,000 cells are laid out whole at full size. The CSR, jitter buffer
+and both weight stores are laid out at the reduced sizes of `GFH_LAYOUT_REDUCED` (2 layers, 24 PRBs,
+512 beams, 12-bit counters). The beamformer, combiner, both section tables and the UL capture are
+laid out in parts at full size, with one run for the identical parts of a unit and a glue run of
+the rest of the unit around the parts' abstract views. Every run is checked for routing, router
+violations, timing at both corners, port delays, slew, capacitance and supply connectivity. The
+commit and figures of each run are in "Layout", section "Results".
 
-Per-unit coverage, the cover points and every mutant row's outcome are in `doc/test_plan.rst`.
-
-### CI time
-
-| Run | Cores | Wall time | CPU time |
+| Unit | Size | Runs | Result on the current RTL |
 |---|---|---|---|
-| `.ci/run` (`make ci`) on a clean clone of commit 09a1bac, empty `HOME`, 114 passing runs in `make test` and no known issue | 4 (`JOBS=4`), beside two layout runs (6 cores), gate-level and layout-check builds and other tests on 8 cores | 58.5 min | 204.7 min |
-| `.ci/run` (`make ci`) on a clean clone of commit 5d12878, empty `HOME`, 111 passing runs in `make test` and no known issue | 4 (`JOBS=4`), beside two layout runs (6 cores), synthesis, gate-level builds and other tests on 8 cores | 55.8 min | 173.0 min |
-| `.ci/run` (`make ci`) on a clean clone of commit 0685de5, empty `HOME`, 102 passing runs in `make test` and 1 listed known issue | 4 (`JOBS=4`), beside two layout runs (6 cores), synthesis and other tests, load 11 to 20 on 8 cores | 58.0 min | 176.4 min |
-| `.ci/run` (`make ci`) on a clean clone of commit 2393c0b, empty `HOME`, 87 top-level tests | 8 (`JOBS=8`), layout runs stopped throughout, gate-level runs of 2 cores beside it for about 12 of its minutes | 30.5 min | 175.5 min |
-| `.ci/run` on a clean clone of commit 83f0586, targets one after another | 6 of 8 (`JOBS=6`), load 7 to 15 | 53.7 min | 116.1 min |
-| lint, elab, test and coverage, commit 66e1d53, pinned to 2 cores | 2 (`JOBS=2`) | 48.3 min | 90.0 min |
-| formal and mutants, commit 1bdf9a8, pinned to 2 cores | 2 (`JOBS=2`) | 19.7 min | 37.2 min |
+| `gfh_time_base` | full | whole | passes |
+| `gfh_bfp_decomp` | full | whole | passes |
+| `gfh_playout` | full | whole | passes |
+| `gfh_ingress` | full | whole | missed hold and slew, new layout not finished |
+| `gfh_tx_sched` | full | whole | no layout |
+| `gfh_egress` | full | whole | passed on commit 08daf62, to be laid out again |
+| `gfh_csr` | reduced | whole | no layout |
+| `gfh_dl_jb` | reduced | whole | no layout |
+| `gfh_weight_store` | reduced | whole | no layout |
+| `gfh_weight_store_ul` | reduced | whole | no layout |
+| `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | not laid out |
+| `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | not laid out |
+| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue placed but not routed |
+| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane failed the supply check, glue not run |
+| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue has no layout |
 
-The first run is the latest of the whole command, and all six targets passed. The first three ran
-on a busy machine, so their wall times say little about an idle one. The fourth is the latest run of
-8 idle cores, before the changes below. The CPU times are those of `.ci/run` and everything it started.
-The command has not been timed on 2 cores.
+## Release status
 
-Nearly all of the 2393c0b run's processor time went to simulation and to C++ compiles:
+Release 1.0 is not declared, because layout is not complete. These runs have not passed on the
+current RTL:
 
-| Part of the 2393c0b run | CPU time | Make target |
-|---|---|---|
-| 40-slot run | 17.1 min | `make test` |
-| Other unit and top-level tests | 32.5 min | `make test` |
-| The same tests in the instrumented build | 51.2 min | `make coverage` |
-| Proofs | 1.9 min | `make formal` |
-| Builds, mutants, lint, elaboration and reports | about 73 min | all |
+- the ingress, the transmit scheduler and the egress,
+- the CSR, the jitter buffer and both weight stores,
+- the chain parts and glue runs of the beamformer and combiner,
+- the UL section lane, both section-table glue runs and the UL capture glue.
 
-We timed single pieces at `JOBS=2` on this machine with two layout runs (6 cores) and other work
-busy beside them. The load was 12 to 15 on 8 cores, so a single run can vary by 30% in CPU time and
-only runs side by side are compared.
-
-| Piece | CPU time | Wall time | Make target |
-|---|---|---|---|
-| Top-level testbench build, C++ `-O2` | 408 s | 4.0 min | `make test` |
-| The same at `-O1` (not adopted, its runs took about 7% longer side by side) | 204 s | 2.4 min | |
-| Top-level coverage build at `-O1` | 252 s | 2.7 min | `make coverage` |
-| The same at `-O2` (not adopted, its runs were no faster) | 510 s | 6.4 min | |
-| Beamformer unit testbench build, `-O2` | 73 s | 1.2 min | `make test` |
-| Simulator runtime (four files at `-O2`), compiled in every build before | 25 s | | all |
-| Mutant baseline (top level and ingress unit) and rows M02, M04 and M14, empty cache | 592 s | 6.2 min | `make mutants` |
-| Baseline and row M02 again, cache filled | 69 s | 1.1 min | `make mutants` |
-| Baseline (top level, ingress and compressor units) and rows M02, M04 and M11, in the cache of a test build | 377 s | 3.8 min | `make mutants` |
-| Lint at both sizes | 31 s | 0.5 min | `make lint` |
-| Elaboration checks | 54 s | 0.9 min | `make elab` |
-| `dl_beam_partial` in the test build and in the coverage build | 60 s and 97 s | | `make test`, `make coverage` |
-
-A mutant row whose fault leaves the design's main header alone costs about 25 s of Verilator time
-and a few recompiled files. A row that changes the header (M14, M18 and M23) misses the cache in
-every file and takes as long as a baseline build.
-
-A profile of the 40-slot run puts 78% of its time in the design's clocked logic and concurrent
-assertions, which Verilator evaluates together, 9% in the sampling and assertion-control calls of
-the assertions and under 4% in the testbench processes and the C model. The C++ optimization level
-hardly changes it, so its rate is bound by the design and its assertions, not by the testbench.
-
-These changes followed:
-
-- Every build goes through one ccache, and the simulator runtime is always compiled at `-O2`, so it
-  is compiled once per run for the plain builds and once for the instrumented ones.
-- `make test` builds the unit testbenches and the register check beside the top level, so the
-  40-slot run no longer waits for five unit builds and the register build one after another.
-- Coverage and the mutants run side by side rather than one after the other, so the mutants use
-  the cores that the longest coverage runs leave idle.
-
-Measured the same way, the builds of `make test` (top level, five units and the register check)
-went from 786 s of CPU time and 7.9 minutes to 739 s and 5.8 minutes, and the builds of
-`make coverage` from 623 s and 4.7 minutes to 562 s and 4.3 minutes. Coverage runs with the `-O2`
-runtime took as long as before, within the noise of three runs side by side. On 8 cores the wall
-time should fall further, because the mutants of the 2393c0b run started only when coverage ended
-and took its last 8.3 minutes. On 2 cores `make ci` takes
-at least half its processor time, and the older 2-core runs above already used 127 CPU minutes.
-
-### Synthesis, layout and gate level
-
-- `make synth` maps all 15 unit instances (1,010,907 cells) and times them before placement. Every
-  unit meets setup at the slow corner, the beamformer and combiner with 510.1 ps and 608.3 ps to
-  spare since their multiplies use Booth partial products and a carry-save tree. The commit of each
-  figure is in `doc/synthesis.rst`.
-- `make sta-top` links the 15 unit netlists under the top level and times the paths between units.
-  On commit f0e1d72 every crossing meets setup at the slow corner and hold at the fast corner,
-  the closest by 221.1 ps (uplink section table into the transmit scheduler) and 9.8 ps (beamformer
-  into the play-out FIFO), so every unit also meets hold once it is linked. The beamformer,
-  combiner, UL capture, transmit scheduler and egress have changed since, and `make sta-top` has
-  not been run on their new netlists.
-- `make pnr` lays out each unit on its own: the CSR, jitter buffer and both weight stores at the
-  reduced sizes of `GFH_LAYOUT_REDUCED` (2 layers, 24 PRBs, 512 beams, 12-bit counters), the
-  beamformer, combiner, both section tables and the UL capture in parts at full size (one part run
-  for the identical parts of a unit, and a glue run of the rest of the unit around the parts'
-  abstract views), and the other six units whole at full size. Every run is checked for routing,
-  router violations, timing at both corners, port delays, slew, capacitance and supply
-  connectivity. On their current RTL the time base, the decompressor, the play-out, the DL section
-  lane and the compressor part of the UL capture pass every check (`doc/layout.rst`, "Results",
-  which gives each run's commit and figures). The other runs have not passed on their current RTL
-  (see the known issues).
-- `make gate` runs `dl_basic` and `ul_basic` in Verilator with nine units as netlists (time base,
-  CSR, ingress, decompressor, beamformer, combiner, play-out, transmit scheduler, egress), each
-  verilated on its own as a hierarchical block, and both pass on the RTL of commit f0e1d72. The X
-  check of the whole netlist of that RTL in Icarus passes: every control output is known after a
-  reset from X. Earlier runs of both checks found two RTL faults, now fixed (`doc/gate_level.rst`).
-  The other six units (both section tables, the jitter buffer, both weight stores and the UL capture)
-  passed both tests as netlists in four further builds, one unit or pair per build, on commits
-  156cc9e and e1efc61 (UL capture). The X check was not run on those commits.
+The top level is not laid out. `make sta-top` and `make gate` have not been run on the current netlists of the units whose RTL has
+changed since commit f0e1d72 (see the known issues).
 
 ## Known issues
 
-- The 30-minute aim for CI on 8 cores is missed by half a minute: `.ci/run` took 30.5 minutes on
-  8 cores with the layout runs stopped, while gate-level runs used 2 cores for about 12 of those
-  minutes (see "CI time"). The command has changed since and was timed whole only on a busy
-  machine (58.5 minutes at `JOBS=4` on commit 09a1bac beside two layout runs), not on idle cores. On 2 cores it needs
-  well over an hour, because it takes at least half of its processor time.
+- The 30-minute aim for CI on 8 cores is missed by half a minute. `.ci/run` took 30.5 minutes on
+  8 cores on commit 2393c0b. The command has changed since and was timed whole only on a busy
+  machine (58.5 minutes at `JOBS=4` on commit 09a1bac), and on 2 cores it needs well over an hour,
+  because it takes at least half of its processor time (test plan, "CI run time").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
-  The profile in "CI time" finds the time in the design and its assertions, not in the testbench.
-- Layout is not complete, so release 1.0 is not declared. The time base, the decompressor, the
-  play-out, the DL section lane and the part `gfh_bfp_comp` pass. The egress passed on commit
-  08daf62, but its frame builder has changed since (the tag bit of each packet), so it must be laid
-  out again, as must the transmit scheduler. The chain parts and glue runs of the beamformer and
-  combiner, the UL section lane, both section-table glue runs, the UL capture glue, the CSR, the
-  jitter buffer and the weight stores have not passed on their current RTL, and the top level is
-  not laid out.
-- The beamformer and combiner are built of four identical chain modules each, so that the glue
-  run has no flop between a port and a part. This replaces the partition into sixteen `gfh_cmac`
-  parts, whose glue runs failed layout twice each (hold repair at the weight skew flops of the
-  beamformer glue, −157.8 ps at best, and setup into one part of the combiner glue, −298.7 ps at
-  best). The chain parts (29,040 and 30,183 cells in synthesis) and their glue runs have not been
-  laid out.
-- The DL section-table glue run stopped in macro placement on its first attempt (MPL-0045, no
-  balanced partitioning of the clusters) with its eight lane parts in a die of 802 µm square. The
-  glue runs now lock the lanes in a grid of two rows of four (`syn/lane_grid.tcl`). With it the DL
-  glue passed macro and global placement, and a global route of the placed design, made outside the
-  flow before clock-tree synthesis, had no overflow. The flow was not run past placement. Before
-  clock-tree synthesis it misses setup by up to 519 ps on paths that the section table's RTL must
-  fix: the lane hold input from the carrier settings through the carrier-change logic, the symbol
-  input broadcast to all lanes, a lane's full flag through the admit logic back to its push in the
-  same cycle, and the list outputs through a mux of the lanes. The UL glue run has not run, because
-  its lane has no layout.
-- The UL section lane routed with no violation on its first attempt and then failed the supply
-  check (VSS open), because two macro columns left a column of cell rows 1.9 µm wide that no VSS
-  stripe reached. Its rows now keep 3 µm from the macros, which has not yet been laid out.
-- `gfh_ingress` missed hold at the fast corner in two layout runs, by 1.2 ps at best on 2
-  write-enable pins of one register-file macro (commit 55fd50c, setup 107.1 ps), with 6 max-slew
-  violations. Its clock tree hung the macros on long nets from near the root. The ingress now takes
-  clock-tree settings of its own (`syn/config.mk`), with which every macro clock pin has a leaf
-  buffer on a net of at most 67 µm and a slew of at most 95 ps after clock-tree synthesis. Its third
-  layout with them had not finished when this was written (`doc/layout.rst`).
-- Parts route their signals on M2 to M6 only, so that the glue run can reach their M6 supply pins
-  from M7. This was shown on a small trial design. The glue runs of the block passed the power grid
-  step with their parts placed but stopped before routing, so the supply check has not yet run on
-  one.
+  The profile in the test plan ("CI run time") finds the time in the design and its assertions.
+- `gfh_ingress` missed hold at the fast corner by 1.2 ps on 2 write-enable pins of one register-file
+  macro, with 6 max-slew violations (`make pnr`, commit 55fd50c), because its clock tree hung the
+  macros on long nets from near the root. It now takes clock-tree settings of its own, and its
+  layout with them has no routed figures yet.
+- The egress passed layout on commit 08daf62 and must be laid out again, because its frame builder
+  has changed since (the tag bit of each packet).
+- The chain parts of the beamformer and combiner (29,040 and 30,183 cells in synthesis) and their
+  glue runs have not been laid out, because the chains replace an earlier partition whose glue
+  runs failed layout ("Layout", "Results").
+- The DL section-table glue run was not run past placement in the flow. With the lanes locked in a
+  grid (`syn/lane_grid.tcl`) it passed macro and global placement, and before clock-tree synthesis
+  it misses setup by up to 519 ps on paths that the section table's RTL must fix: the lane hold
+  input from the carrier settings through the carrier-change logic, the symbol input broadcast to
+  all lanes, a lane's full flag through the admit logic back to its push in the same cycle, and the
+  list outputs through a mux of the lanes.
+- The UL section lane failed the supply check (VSS open), because two macro columns left a column
+  of cell rows 1.9 µm wide that no VSS stripe reached. Its rows now keep 3 µm from the macros,
+  which has not yet been laid out, so the UL glue run has not run either.
 - Before placement the glue run of the UL section table misses setup by 187 ps at the lanes' list
-  inputs, on nets that fan out unbuffered to the eight lanes. Placement buffers such nets, but no
-  layout has shown it yet.
+  inputs, because those nets fan out unbuffered to the eight lanes. Placement buffers such nets,
+  but no layout has shown it yet.
+- The supply check has not run on a glue run of the block, because none has been routed. Parts
+  route their signals on M2 to M6 only, so that the glue run reaches their M6 supply pins from M7,
+  which was shown on a small trial design only.
+- `make sta-top` has not been run on the new netlists of the beamformer, combiner, UL capture,
+  transmit scheduler and egress, because their RTL has changed since commit f0e1d72.
+- `make gate` has not been run on the new netlists of the beamformer, combiner, transmit scheduler
+  and egress, because their RTL has changed since commit f0e1d72 (the chain modules and the tag bit
+  of each packet). The X check was not run on the commits of the other six units' netlists.
+- The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
+  whole netlist did not build here. Verilator's hierarchical build reads the whole netlist of a
+  million cells in every block run, and its first step alone passed 8.7 GB beside the layout runs,
+  while a flat build had earlier stopped in module inlining at 9.9 GB ("Gate-level simulation").
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
-- The gate-level top-level tests run at most 9 of the 15 units as netlists in one build. The whole
-  netlist under the testbench did not build here: Verilator's hierarchical build reads the whole netlist of a million
-  cells in every block run, and its first step alone passed 8.7 GB beside the layout runs, while a
-  flat build had earlier stopped in module inlining at 9.9 GB (`doc/gate_level.rst`).
-- The netlists of the beamformer, combiner, transmit scheduler and egress that passed the gate-level
-  tests are of commit f0e1d72. Their RTL has changed since (the chain modules and the tag bit of each
-  packet), and `make gate` has not been run on their new netlists.
 - No test makes a UL section meet a capture whose configuration it does not fit, because the
   interface specification allows no sequence at the ports that does. A `CAR_CFG` write reaches
   slot y only from slot y − 2 or earlier, so only after a backward step that has already taken y
