@@ -617,11 +617,12 @@ stopped in detailed routing to keep the memory of the machine for the two shared
 was started again from detailed routing once they had finished, and its routed figures are not in
 yet.
 
-The beamformer glue stopped in clock-tree synthesis twice, where hold repair reached its buffer
-limit. The failing endpoints are the flops of the weight delay lines (``g_skew[*].g_delay.w_line_r``),
-which take the weight ports through one buffer and take the clock far later than the reference
-flop of the port delays, because the tree of a glue run spreads its few flops over a core that is
-mostly parts. The first run had 529 such endpoints, worst −296.9 ps before repair and −157.8 ps
+The beamformer and combiner glue runs above are those of the earlier partition into sixteen
+``gfh_cmac`` parts, which the chain modules replace. The beamformer glue stopped in clock-tree
+synthesis twice, where hold repair reached its buffer limit. The failing endpoints are the flops
+of the weight delay lines (``g_skew[*].g_delay.w_line_r``), which take the weight ports through
+one buffer and take the clock far later than the reference flop of the port delays, because the
+tree of a glue run spreads its few flops over a core that is mostly parts. The first run had 529 such endpoints, worst −296.9 ps before repair and −157.8 ps
 after 1,805 buffers. The small clusters of the second run did not help (555 endpoints, −200.8 ps
 after 1,811 buffers).
 
@@ -629,17 +630,11 @@ The combiner glue passed clock-tree synthesis with the small clusters (268 endpo
 −71.9 ps, fixed with 638 buffers) and stopped in global routing. After the first global route, with
 5.3 % of the routing resources used and no overflow, 40 setup endpoints at the ``i_a`` inputs of one
 part (``g_stage[0].g_layer[1].u_cmac``) failed by up to 607.6 ps, and repair had brought them to
-−298.7 ps when the incremental route stopped on congestion (GRT-0232). The part registers ``i_a``
-as it enters, so the loss lies in the glue's net to the part and in the clock skew between the glue
-flop and the part, which the run did not separate.
+−298.7 ps when the incremental route stopped on congestion (GRT-0232).
 
-On commit 156cc9e both section lanes stopped in macro placement after a minute (MPL-0065, the
-movable cells do not fit in the macro placement area). The placer counts each RAM macro with its
-halo, and with 6 µm halos the macros alone need more than the core, 16,100 µm² of 15,600 µm² in the
-DL lane (14 ``fakeregfile_128x64`` and 6 ``fakeregfile_32x46``) and 29,100 µm² of 26,000 µm² in the
-UL lane (28 and 6). The DL lane now takes a core at 20 % (commit ecf5184), on which it passes, and
-the UL lane a core at 30 % with 3 µm halos (commit 0171113). The glue runs of both section tables
-were not started on commit 156cc9e, because their parts had no layout.
+On commit 156cc9e both section lanes stopped in macro placement (MPL-0065), because their RAM
+macros with 6 µm halos needed more than the core, 16,100 µm² of 15,600 µm² in the DL lane and
+29,100 µm² of 26,000 µm² in the UL lane. The utilization and halos of "Settings" follow from it.
 
 On commit 0171113 the UL section lane was routed with no violation and stopped in the final report
 step, whose power grid check found the VSS grid open (PSM-0069). The open shapes are the M1 VSS
@@ -653,11 +648,9 @@ than 1,000 instances listed), and VDD is connected throughout. The rows of the U
 row narrower than 3 µm (724 rows), where 2 µm left 4,335 of 5,085 rows narrower than that. The lane
 has not been laid out again. Its glue run was not started.
 
-On commit ecf5184 the DL section table glue stopped in macro placement after 5 min of the placer
-(MPL-0045, no balanced partitioning for the clusters). The glue run holds eight lanes of
-178.5 × 178.5 µm and 1,200 µm² of standard cells in a core of 800 × 800 µm, and the placer found no
-two-way split of that cluster of balanced weight, so the lanes of a glue run must be placed by the
-floorplan itself.
+On commit ecf5184 the DL section table glue stopped in macro placement (MPL-0045), with eight lanes
+of 178.5 × 178.5 µm in a core of 800 × 800 µm. The glue runs now place the lanes in the floorplan
+(see "Settings").
 
 What was run
 ------------
@@ -668,7 +661,7 @@ What was run
   with the ``syn/config.mk`` of commit c1cc3a8 for the second beamformer glue run.
 - ``make pnr`` on commit 509e1d6 for ``gfh_cmac``, both glue runs and the play-out, and on commit
   08daf62, whose 6 µm macro halo is the only change of the settings, for the egress. The egress RTL
-  is unchanged up to the current commit.
+  has changed since (commit 73dc99a, the tag bit of each packet).
 - ``make pnr`` on commit 156cc9e for the play-out, both section lanes and both section table glue
   runs, two runs at a time on three cores each.
 - ``make pnr`` on commit ecf5184 for both section lanes and both section table glue runs, two runs
