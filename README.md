@@ -173,8 +173,8 @@ changed since commit f0e1d72 (see the known issues).
 - The egress passed layout on commit 08daf62 and must be laid out again, because its frame builder
   has changed since (the tag bit of each packet).
 - The chain parts of the beamformer and combiner (29,040 and 30,183 cells in synthesis) and their
-  glue runs have not been laid out, because the chains replace an earlier partition whose glue
-  runs failed layout ("Layout", "Results").
+  glue runs have not been laid out, because the chains are new. They replace an earlier partition
+  whose glue runs failed layout ("Layout", "Results").
 - The DL section-table glue run was not run past placement in the flow. With the lanes locked in a
   grid (`syn/lane_grid.tcl`) it passed macro and global placement, and before clock-tree synthesis
   it misses setup by up to 519 ps on paths that the section table's RTL must fix: the lane hold
@@ -196,22 +196,17 @@ changed since commit f0e1d72 (see the known issues).
   and egress, because their RTL has changed since commit f0e1d72 (the chain modules and the tag bit
   of each packet). The X check was not run on the commits of the other six units' netlists.
 - The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
-  whole netlist did not build here. Verilator's hierarchical build reads the whole netlist of a
-  million cells in every block run, and its first step alone passed 8.7 GB beside the layout runs,
-  while a flat build had earlier stopped in module inlining at 9.9 GB ("Gate-level simulation").
+  whole netlist did not build here. Verilator's hierarchical build passed 8.7 GB in its first step,
+  and a flat build stopped in module inlining at 9.9 GB ("Gate-level simulation").
 - The reduced layout sizes are checked by lint and elaboration only, not by simulation.
 - No test makes a UL section meet a capture whose configuration it does not fit, because the
-  interface specification allows no sequence at the ports that does. A `CAR_CFG` write reaches
-  slot y only from slot y − 2 or earlier, so only after a backward step that has already taken y
-  out of the UL table, and every capture of y either took its configuration before the write, when
-  all its sections fitted it, or finds none of them. The C model's drop of such a section
-  (`TX_DROP_GRANT`) is checked by the model self-check alone, and the RTL rule by its assertions.
-  `ul_unfit_drop` runs the nearest case that the ports allow.
+  interface specification allows no sequence at the ports that does. The C model's drop of such a
+  section (`TX_DROP_GRANT`) is checked by the model self-check alone, and the RTL rule by its
+  assertions. `ul_unfit_drop` runs the nearest case that the ports allow.
 - A DL section that enters the table fewer than 300 cycles before play-out starts its first symbol can
   still be written while that symbol is read, and the specification leaves each of its PRBs either
-  played or zero-filled and counted in `MISSING` ("Play-out head against a queued DL section"). This
-  happens only outside the 4,000-cycle entry bound, for example to a section of the new head released
-  when the queues resume after a time step. No test reaches it.
+  played or zero-filled and counted in `MISSING` ("Play-out head against a queued DL section"). No
+  test reaches it, because it happens only outside the 4,000-cycle entry bound.
 - Two time steps within one hold of the UL section lists (up to 1,400 cycles) keep the first held
   copy, and a section writer that waits for a held buffer retags it up to the rest of the hold late.
   Both are described in the section table's design note and have no test.
