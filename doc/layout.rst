@@ -115,6 +115,12 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
      - lanes locked in two rows of four (``syn/lane_grid.tcl``), 40 µm channels, core sized to the
        grid, ports on the top and bottom edges
      - sized by utilization, the core was 800 µm square and the macro placer stopped (MPL-0045)
+   * - floorplan of the beamformer and combiner glue runs
+     - chains locked in two rows of two (``syn/chain_grid.tcl``), a 20 µm channel between them and
+       a 15 µm band around them, core sized to the grid, ports on every edge
+     - a glue run holds about 130 cells beside four chains, as few as a section table glue beside
+       its lanes. The chain run places its pins on any edge, so every chain edge faces a channel,
+       and each chain is mirrored so that its busier edges face the middle.
 
 The constraint file is the one of the synthesis runs, with no change for layout. Resets keep their
 ideal driver at the port, and the flow buffers them like any other high-fanout net. The check

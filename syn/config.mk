@@ -198,6 +198,30 @@ export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
 endif
 
+# FLOORPLAN OF THE BEAMFORMER AND COMBINER
+# These glue runs hold about 130 cells beside four chains, as few as the section tables beside
+# their lanes, so their chains are placed by chain_grid.tcl in two rows of two. The core is sized to
+# that grid from the chain's abstract view, with a band on every side for the glue and the ports,
+# because the chain run places its pins on any edge.
+GFH_CHAIN_GLUES = gfh_dl_beamformer_glue gfh_ul_combiner_glue
+ifneq ($(filter $(GFH_UNIT),$(GFH_CHAIN_GLUES)),)
+ifneq ($(GFH_PART_HOME),)
+export MACRO_PLACEMENT_TCL = $(GFH_ROOT)/syn/chain_grid.tcl
+export GFH_CHAIN_CHANNEL = 20
+GFH_CHAIN_BAND = 15
+GFH_CHAIN_EDGE = 2
+GFH_CHAIN_LEF = $(call gfh_part_file,$(GFH_PARTS),$(call gfh_module,$(GFH_PARTS)).lef)
+GFH_CHAIN_AREA := $(shell awk -v channel=$(GFH_CHAIN_CHANNEL) -v band=$(GFH_CHAIN_BAND) \
+	-v edge=$(GFH_CHAIN_EDGE) '$$1 == "SIZE" { \
+	x = 2 * $$2 + channel + 2 * band; y = 2 * $$4 + channel + 2 * band; \
+	printf "%.3f %.3f %.3f %.3f", edge + x, edge + y, 2 * edge + x, 2 * edge + y; exit }' \
+	$(GFH_CHAIN_LEF))
+export CORE_UTILIZATION :=
+export CORE_AREA = $(GFH_CHAIN_EDGE) $(GFH_CHAIN_EDGE) $(wordlist 1,2,$(GFH_CHAIN_AREA))
+export DIE_AREA = 0 0 $(wordlist 3,4,$(GFH_CHAIN_AREA))
+endif
+endif
+
 export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT = 100
 
