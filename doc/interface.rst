@@ -814,8 +814,11 @@ the bucket_bytes in force is dropped at once, without waiting for tokens, becaus
 it. It is counted once in the stream's ``TX_DROP_GRANT``, sets ``IRQ_STATUS.TX_DROP`` and takes no
 sequence ID, like a packet dropped late at grant, and the packets behind it go on. The configuration
 check refuses a bucket below the largest frame of the configuration, rounded in the same way (reason
-``BUCKET`` in "Gascoyne-FH registers"), so only a packet made before a change of ``ETH_MTU``,
-``vlan_en``, ``CAR_CFG`` or ``SHAPER_BUCKET`` can be dropped in this way.
+``BUCKET`` in "Gascoyne-FH registers"), so only a packet made under a setting that a change of
+``ETH_MTU``, ``vlan_en``, ``CAR_CFG`` or ``SHAPER_BUCKET`` has since replaced can be dropped in this
+way. The check takes the written ``CAR_CFG``, which applies only from slot s_w + 2 ("Configuration
+changes"), so a bucket accepted while that change is pending can drop the frames that the carrier
+still makes with its old setting until then.
 
 Sequence IDs of UL U-plane messages are consecutive per stream modulo 256, starting at 0 after a
 MAC-domain reset, because an ID is taken only by a frame that completes at the MAC without the error
