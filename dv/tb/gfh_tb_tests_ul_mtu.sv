@@ -25,28 +25,6 @@ module gfh_tb_tests_ul_mtu;
   longint ready_cyc[$];  // PREADY of each commit
   longint first_cyc[$];  // first radio RX beat of each symbol, planned
 
-  // FIRST BEATS ON RADIO RX
-  longint first_beat_cyc;
-  int first_beat_num;
-  longint first_beat_at[16];  // per symbol in slot, the last first beat seen
-
-  task automatic rx_monitor();
-    bit in_packet;
-    /*verilator no_inline_task*/
-    in_packet = 0;
-    forever begin
-      @(posedge tb_top.clk);
-      if (tb_top.rrx_tvalid === 1'b1 && tb_top.rrx_tready === 1'b1) begin
-        if (!in_packet) begin
-          first_beat_cyc = cyc_now() - 1;
-          first_beat_num = int'(tb_top.rrx_tuser[7:4]);
-          first_beat_at[first_beat_num] = first_beat_cyc;
-        end
-        in_packet = tb_top.rrx_tlast !== 1'b1;
-      end
-    end
-  endtask
-
   // Packets of one symbol as the specification makes them, {first PRB, PRB count} in order
   function automatic void spec_split(input bit jumbo_mtu, output int split[$]);
     int k;
@@ -117,7 +95,7 @@ module gfh_tb_tests_ul_mtu;
     total = 0;
     for (int k = tb_top.u_mac.tx_next_index[0]; k < gfh_dpi_ul_packets(0); k++) begin
       void'(gfh_dpi_ul_packet_info(0, k, sym, section, start, num, width, deadline));
-      if (first_beat_at[sym%14] < cycle) total++;
+      if (tb_top.u_rx_first.at[0][sym%14] < cycle) total++;
     end
     return total;
   endfunction
@@ -133,7 +111,8 @@ module gfh_tb_tests_ul_mtu;
     jumbo  = jumbo_mtu;
     model_cfg_eth();
     tb_top.u_env.wait_cycles(2);
-    if (first_beat_cyc >= ready) gfh_dpi_ul_remake(0, SLOT * 14 + first_beat_num);
+    if (tb_top.u_rx_first.last_at(0) >= ready)
+      gfh_dpi_ul_remake(0, SLOT * 14 + tb_top.u_rx_first.last_num[0]);
     tb_top.u_env.expect_reason(RSN_NONE, "ETH commit");
   endtask
 
@@ -162,7 +141,7 @@ module gfh_tb_tests_ul_mtu;
     tb_top.u_env.commit(M_UL, SLOT);
     tb_top.u_phy.ul_active = 1;
     fork
-      rx_monitor();
+      tb_top.u_rx_first.run();
     join_none
 
     measure_commit(commit_length);
@@ -211,9 +190,9 @@ module gfh_tb_tests_ul_mtu;
       int width;
       int deadline;
       int index;
-      if (first_beat_at[FIRST+i] != first_cyc[i])
+      if (tb_top.u_rx_first.at[0][FIRST+i] != first_cyc[i])
         tb_fail($sformatf("first beat of symbol %0d in cycle %0d, planned %0d", first + i,
-                          first_beat_at[FIRST+i], first_cyc[i]));
+                          tb_top.u_rx_first.at[0][FIRST+i], first_cyc[i]));
       applied = 0;
       foreach (ready_cyc[w]) if (ready_cyc[w] <= first_cyc[i]) applied = write_jumbo[w];
       spec_split(applied, split);

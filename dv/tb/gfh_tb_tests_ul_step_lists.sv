@@ -33,32 +33,6 @@ module gfh_tb_tests_ul_step_lists;
   int sections[NCARRIER][$];  // start and PRB count of the sections of each layer
   string failures;
 
-  // FIRST BEATS ON RADIO RX
-  longint first_beat_cyc[NCARRIER];
-  int first_beat_num[NCARRIER];
-
-  task automatic rx_monitor();
-    bit in_packet;
-    int c;
-    /*verilator no_inline_task*/
-    in_packet = 0;
-    forever begin
-      @(posedge tb_top.clk);
-      if (tb_top.rst_n !== 1'b1) begin
-        in_packet = 0;
-        continue;
-      end
-      if (tb_top.rrx_tvalid === 1'b1 && tb_top.rrx_tready === 1'b1) begin
-        if (!in_packet) begin
-          c = int'(tb_top.rrx_tuser[0]);
-          first_beat_cyc[c] = cyc_now() - 1;
-          first_beat_num[c] = int'(tb_top.rrx_tuser[7:4]);
-        end
-        in_packet = tb_top.rrx_tlast !== 1'b1;
-      end
-    end
-  endtask
-
   function automatic int spec_packets(int c);
     int total;
     int k;
@@ -109,7 +83,7 @@ module gfh_tb_tests_ul_step_lists;
     tb_top.u_phy.ul_active = 1;
     tb_top.u_env.lock_before(SLOT_INIT * 14 + 1, CAL_LEAD);
     fork
-      rx_monitor();
+      tb_top.u_rx_first.run();
     join_none
 
     // N from the ports, by TIME_CYCLE reads around small steps
@@ -248,9 +222,10 @@ module gfh_tb_tests_ul_step_lists;
                    first_new);
     join
     for (int c = 0; c < NCARRIER; c++) begin
-      if (first_beat_cyc[c] != first_cyc[c] || first_beat_num[c] != 13)
+      if (tb_top.u_rx_first.last_at(c) != first_cyc[c] || tb_top.u_rx_first.last_num[c] != 13)
         tb_fail($sformatf("%s: carrier %0d first beat in cycle %0d (symbol %0d), planned %0d",
-                          what, c, first_beat_cyc[c], first_beat_num[c], first_cyc[c]));
+                          what, c, tb_top.u_rx_first.last_at(c), tb_top.u_rx_first.last_num[c],
+                          first_cyc[c]));
       captured[c] = first_cyc[c] <= step_cyc - 4;
     end
     if (!(last_old < step_cyc && step_cyc <= first_new))

@@ -27,35 +27,15 @@ module gfh_tb_tests_ul_vlan;
   bit ready_vlan[$];  // vlan_en it commits
   longint first_cyc[NCARRIER][$];  // first radio RX beat of each carrier-symbol, planned
 
-  // FIRST BEATS ON RADIO RX, per carrier and symbol in the slot
-  longint first_beat_at[NCARRIER][16];
-  int last_carrier;
-  int last_num;
-
-  task automatic rx_monitor();
-    bit in_packet;
-    /*verilator no_inline_task*/
-    in_packet = 0;
-    forever begin
-      @(posedge tb_top.clk);
-      if (tb_top.rrx_tvalid === 1'b1 && tb_top.rrx_tready === 1'b1) begin
-        if (!in_packet) begin
-          last_carrier = int'(tb_top.rrx_tuser[0]);
-          last_num = int'(tb_top.rrx_tuser[7:4]);
-          first_beat_at[last_carrier][last_num] = cyc_now() - 1;
-        end
-        in_packet = tb_top.rrx_tlast !== 1'b1;
-      end
-    end
-  endtask
-
   // Setting that applies to a carrier-symbol: the last commit with PREADY in its first beat's
   // cycle or before
   function automatic bit vlan_of(int c, int num);
     bit value;
     /*verilator no_inline_task*/
     value = 0;
-    foreach (ready_cyc[w]) if (ready_cyc[w] <= first_beat_at[c][num]) value = ready_vlan[w];
+    foreach (ready_cyc[w]) begin
+      if (ready_cyc[w] <= tb_top.u_rx_first.at[c][num]) value = ready_vlan[w];
+    end
     return value;
   endfunction
 
@@ -75,7 +55,7 @@ module gfh_tb_tests_ul_vlan;
       stream = c * NLAYER;
       for (int k = tb_top.u_mac.tx_next_index[stream]; k < gfh_dpi_ul_packets(stream); k++) begin
         void'(gfh_dpi_ul_packet_info(stream, k, sym, section, start, num, width, deadline));
-        if (first_beat_at[c][sym%14] < cycle &&
+        if (tb_top.u_rx_first.at[c][sym%14] < cycle &&
             gfh_dpi_ul_packet_length(stream, k) - 30 - num * gfh_dpi_prb_bytes(width) == (setting ? 4 : 0))
           total++;
       end
@@ -92,8 +72,9 @@ module gfh_tb_tests_ul_vlan;
     vlan_en = tag;
     model_cfg_eth();
     tb_top.u_env.wait_cycles(2);
-    if (first_beat_at[last_carrier][last_num] >= ready)
-      gfh_dpi_ul_remake(last_carrier, SLOT * 14 + last_num);
+    if (tb_top.u_rx_first.last_any() >= ready)
+      gfh_dpi_ul_remake(tb_top.u_rx_first.last_carrier,
+                        SLOT * 14 + tb_top.u_rx_first.last_num[tb_top.u_rx_first.last_carrier]);
     tb_top.u_env.expect_reason(RSN_NONE, "ETH commit");
   endtask
 
@@ -121,7 +102,7 @@ module gfh_tb_tests_ul_vlan;
     tb_top.u_env.commit(M_UL, SLOT);
     tb_top.u_phy.ul_active = 1;
     fork
-      rx_monitor();
+      tb_top.u_rx_first.run();
     join_none
 
     tb_top.u_tests_ul_mtu.measure_commit(commit_length);
@@ -173,9 +154,9 @@ module gfh_tb_tests_ul_vlan;
       int made[int];
       stream = c * NLAYER;
       for (int i = 0; i < num_sym; i++)
-        if (first_beat_at[c][FIRST+i] != first_cyc[c][i])
+        if (tb_top.u_rx_first.at[c][FIRST+i] != first_cyc[c][i])
           tb_fail($sformatf("first beat of carrier %0d symbol %0d in cycle %0d, planned %0d", c,
-                            first + i, first_beat_at[c][FIRST+i], first_cyc[c][i]));
+                            first + i, tb_top.u_rx_first.at[c][FIRST+i], first_cyc[c][i]));
       for (int k = 0; k < gfh_dpi_ul_packets(stream); k++) begin
         int sym;
         int section;

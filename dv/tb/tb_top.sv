@@ -185,6 +185,7 @@ module tb_top;
   // Tasks are kept out of line (no_inline_task) to hold the C++ build to about a minute. They reach
   // state in other modules, which Verilator reports as IMPURE, so each file turns that off.
   gfh_tb_env u_env ();
+  gfh_tb_rx_first u_rx_first ();
   gfh_tb_tests_time u_tests_time ();
   gfh_tb_tests_dl u_tests_dl ();
   gfh_tb_tests_ul u_tests_ul ();
