@@ -60,6 +60,9 @@ module gfh_tb_mac
   longint rx_wire_bytes;
   int reset_cycles_left = 16;
   bit reset_first_cycle;  // set for the first cycle after a MAC reset
+  bit rx_in_reset;  // frames keep arriving during a MAC reset, which the block must drop
+  int rx_mac_reset_frames;  // frames started during a MAC reset
+  bit rx_reset_cycle;  // the block's MAC domain is in reset in the cycle being driven
   int mac_resets;
   int rx_core_reset_frames;
   bit core_release_armed;
@@ -104,24 +107,28 @@ module gfh_tb_mac
   initial begin
     forever begin
       @(posedge i_mac_clk);
+      rx_reset_cycle = reset_cycles_left > 0;
       if (reset_cycles_left > 0) begin
         reset_cycles_left--;
         o_mac_rst_n <= 1'b0;
-        o_rx_tvalid <= 1'b0;
-        o_rx_tlast  <= 1'b0;
-        if (rx_current != null) begin
-          rx_cut++;
-          rx_current = null;
-        end
-        rx_gap_count = 0;
-        rx_wire_owed = 0;
         if (reset_cycles_left == 0) begin
           mac_resets++;
           tx_reset_seq();
         end
-        continue;
+        if (!rx_in_reset) begin
+          o_rx_tvalid <= 1'b0;
+          o_rx_tlast  <= 1'b0;
+          if (rx_current != null) begin
+            rx_cut++;
+            rx_current = null;
+          end
+          rx_gap_count = 0;
+          rx_wire_owed = 0;
+          continue;
+        end
+      end else begin
+        o_mac_rst_n <= 1'b1;
       end
-      o_mac_rst_n <= 1'b1;
       if (rx_current == null && rx_queue.size() > 0) begin
         if (rx_queue[0].after_core_release && !(core_release_armed && tb_top.rst_n === 1'b1)) begin
           // held for the core reset to end
@@ -140,6 +147,10 @@ module gfh_tb_mac
           if (tb_top.rst_n !== 1'b1 || core_up_cycles < 16) begin
             rx_current.to_model = 0;
             rx_core_reset_frames++;
+          end
+          if (rx_reset_cycle) begin
+            rx_current.to_model = 0;
+            rx_mac_reset_frames++;
           end
         end
       end
