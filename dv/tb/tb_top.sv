@@ -214,6 +214,7 @@ module tb_top;
   gfh_tb_tests_ul_vlan u_tests_ul_vlan ();
   gfh_tb_tests_capture_step u_tests_capture_step ();
   gfh_tb_tests_ul_step_frames u_tests_ul_step_frames ();
+  gfh_tb_tests_reset_ports u_tests_reset_ports ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -375,6 +376,9 @@ module tb_top;
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();
+      "reset_core_mac_side": u_tests_reset_ports.reset_core_mac_side();
+      "reset_core_pps": u_tests_reset_ports.reset_core_pps();
+      "reset_mac_rx_drop": u_tests_reset_ports.reset_mac_rx_drop();
       // coverage
       "cov_ul_commit_pending": u_tests_cov.cov_ul_commit_pending();
       "cov_underrun": u_tests_cov.cov_underrun();
