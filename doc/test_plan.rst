@@ -25,7 +25,8 @@ Testbench
        applies backpressure of at most 256 low ``tready`` cycles inside a frame, counted from the
        frame's first accepted beat to its ``tlast``, and optionally 50 us stalls between a ``tlast``
        and the next frame's first beat. A MAC-domain reset cuts the frame in progress, and traffic
-       resumes in the first cycle after it.
+       resumes in the first cycle after it. A test can instead let received frames go on during the
+       reset, and those frames are kept from the model.
        The tests named ``*_no_gap`` turn the spacing off, so frames follow each other with no idle
        cycle, which the MAC ports also allow, and ``+mac_back_to_back`` does the same for any test.
    * - PHY model
@@ -727,6 +728,34 @@ Tests
        reset, then a second bring-up with traffic. IDs stay consecutive and jumbo frames are still
        sent.
      - DR5
+   * - ``reset_core_mac_side``
+     - Carrier 0 at 100 PRBs, 2 layers and 9 bits, with a 2,000 Mb/s shaper and a 1,600-byte
+       bucket so that uplink frames wait. A core reset of 300 cycles starts while the MAC holds
+       ``tready`` low on the tlast beat of an uplink frame. Four received frames start during the
+       reset, the last ending after it, and radio RX beats run from 24 cycles before its end to 24
+       after. The held frame completes
+       with ``tuser`` low and its sequence ID, no other frame follows it, and every counter reads 0,
+       ``TX_FRAMES`` and ``RX_FRAMES`` included. A radio RX packet after an idle cycle then counts
+       once in ``UL_SYM_DISCARD``, and frames that start after the reset are counted as the model
+       says. After a second bring-up the IDs go on from the held frame, every packet leaves exact,
+       and ``TX_FRAMES`` and ``RX_FRAMES`` count only what started after the reset.
+     - core reset against both MAC ports and radio RX
+   * - ``reset_core_pps``
+     - A core reset of a locked block ends while ``i_pps`` is high. That PPS is ignored: for more
+       than a slot there is no strobe, ``IRQ_STATUS.LOCK`` and ``STATUS.locked`` stay clear and
+       ``TIME_CYCLE`` reads 0. The next PPS locks. A second core reset ends one cycle before
+       ``i_pps`` rises, and that PPS locks at the position of its ToD, with ``TIME_CYCLE`` and the
+       strobes following it.
+     - PPS at the end of a core reset
+   * - ``reset_mac_rx_drop``
+     - Carrier 0 at 100 PRBs, one layer and 9 bits. While symbol m plays, the MAC domain is reset
+       for 300 MAC cycles and the MAC model keeps sending. A section of m + 1 over PRBs 0 to 49 and
+       its U-plane start and end inside the reset and must be dropped. A section over PRBs 0 to 99
+       starts in the first MAC cycle after the reset and is accepted, and m + 1 plays exactly from
+       the U-plane sent after it, with no duplicate or missing PRB. ``RX_FRAMES`` counts only the
+       frames that started outside the reset, ``RX_RESET_LOSS`` stays 0 and every counter matches
+       the model.
+     - MAC RX during a MAC-domain reset
    * - ``full_load``
      - Both carriers at 273 PRBs, 4 layers, 8 antennas, 9-bit BFP and MTU 1,500, with both
        directions loaded for 40 slots (``+slots=N`` runs fewer). Every slot has one full-band
@@ -1677,3 +1706,103 @@ went from 786 s of CPU time and 7.9 minutes to 739 s and 5.8 minutes, and the bu
 wall time should fall further, because the mutants of the 2393c0b run started only when coverage
 ended and took its last 8.3 minutes. On 2 cores ``make ci`` takes at least half its processor time,
 and the older 2-core runs above already used 127 CPU minutes.
+
+Resets and meeting requests
+---------------------------
+
+The reset rules of the interface specification ("Clocks and resets", "MAC TX counters", "Radio ports"
+and "PPS and time of day") and the rows of its table "Where requests meet" are listed below with the
+tests that check them. For the reset rows we read the code of each test named, and the other rows
+rest on the descriptions of the tests above. Every test also runs the reset
+assertions of the testbench (nothing on radio TX or MAC TX, radio RX ``tready`` and ``PREADY`` low
+during a reset of their domain), which the table does not repeat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Rule
+     - Tests and how
+   * - MAC-domain reset cuts an ingress frame, counted in ``RX_RESET_LOSS``
+     - ``probe_reset_mix``, counter against the frames the MAC model cut
+   * - MAC-domain reset: released frames not completed are lost in ``TX_RESET_LOSS``, frames not
+       released are sent after it, IDs restart at 0
+     - ``reset_mac_traffic``, ``reset_mac_tx_frames``, ``cov_mac_reset_tx``, with the sequence check
+       of the MAC model restarting at the reset
+   * - MAC RX beats during a MAC-domain reset are dropped, and a frame that starts in the first
+       MAC cycle after it is taken
+     - ``reset_mac_rx_drop`` (``RX_FRAMES``, sections, radio TX), ``reset_mac_traffic`` and
+       ``probe_reset_mix`` (first cycle only)
+   * - MAC RX after a reset shorter than 8 MAC cycles, or one that follows the previous within 16
+     - not tested, because the outcome is free
+   * - Core reset: a frame that starts at MAC RX during it is dropped
+     - ``reset_core_mac_side``, every counter 0 after the reset. ``probe_reset_mix`` allows such
+       frames in ``NOT_FOR_US``
+   * - Core reset: a MAC TX frame in progress ends with ``tuser`` and takes no ID
+     - ``reset_core_traffic``, ``cov_core_reset_stall``
+   * - Core reset: a frame whose tlast beat is on the port completes, takes its ID, and is not in
+       ``TX_FRAMES``. Only frames started after the reset are counted
+     - ``reset_core_mac_side``
+   * - Core reset: radio RX beats during it are ignored, and the first packet after it starts
+       after an idle cycle or a tlast
+     - ``reset_core_mac_side`` (``UL_SYM_DISCARD``)
+   * - After a core reset the block is unlocked, messages are counted as outside every window, and
+       nothing plays until a PPS
+     - ``reset_core_mac_side`` (counters against the model), ``reset_core_pps`` (no strobe,
+       ``TIME_CYCLE`` 0), the strobe check of the timing model in every test
+   * - A PPS with ``i_pps`` high as the core reset ends is ignored
+     - ``reset_core_pps``
+   * - An access in the first cycle after a core reset
+     - ``csr_apb_after_reset`` (APB read and write), ``reset_core_traffic`` and ``probe_reset_mix``
+       (APB, radio RX and MAC RX), ``reset_core_pps`` (PPS edge one cycle after)
+   * - An access in the first cycle after a MAC-domain reset
+     - ``reset_mac_traffic`` (APB and MAC RX), ``probe_reset_mix``, ``reset_mac_rx_drop`` (MAC RX),
+       the MAC model's ``tready`` in every MAC reset
+   * - A reset of both domains acts on ``TX_FRAMES`` as a core reset
+     - not tested beyond power-up
+   * - Beam commit before, in or after its boundary
+     - ``dl_commit_race``, ``ul_commit_race``
+   * - Weight write or second commit while a commit is pending
+     - ``csr_commit_pending``, ``cov_ul_commit_pending``
+   * - APB weight write against play-out or capture reads
+     - ``csr_access_bound``, with radio TX and the uplink packets compared with the model
+   * - C-plane section against the play-out start of its first symbol
+     - ``dl_sect_reject`` (after the close), ``dl_cplane_burst`` and ``dl_small_frames`` (in time)
+   * - Duplicate PRB, U-plane before its section, overlapping sections of one stream
+     - ``dl_early_late_dup``, ``dl_uplane_first``, ``dl_sect_reject``, ``ul_sect_reject``,
+       ``dl_sect_overlap_later``
+   * - Two uplink packets with equal deadlines
+     - order free, deadline order at the MAC model in every test, cover point ``c_edf_tie``
+   * - ``CAR_CFG`` write while earlier slots use the old value
+     - ``dl_width_change``, ``ul_width_change``, ``car_widths``, ``car_widths_16``
+   * - ``CAR_CFG`` write against a section leaving its record queue, or due in that cycle
+     - ``dl_pop_race``, ``ul_pop_race``, ``dl_width_queue``
+   * - ``CAR_CFG`` write against accepted DL sections
+     - ``dl_accepted_cut``
+   * - Time step against a UL section leaving its record queue
+     - ``ul_pop_race``
+   * - Time step against the first beat of a radio RX packet
+     - ``ul_step_first_beat``, ``ul_step_unread_lists``
+   * - ``CAR_CFG`` write against the first beat of a UL carrier-symbol
+     - no port sequence reaches it (see ``ul_unfit_drop``), ``dv/model/model_check.py`` only
+   * - ``ETH_MTU`` and ``vlan_en`` changes against the first beat of a UL carrier-symbol
+     - ``ul_mtu_change``, ``probe_ul_mtu_queued``, ``ul_vlan_change``
+   * - ``SHAPER_BUCKET`` below a waiting frame
+     - ``ul_bucket_oversize``
+   * - Forward time step against a UL frame in the egress store or at release
+     - ``ul_step_frames``
+   * - ``CAR_CFG`` write while that carrier's change is pending
+     - ``csr_car_pending``, ``csr_random``
+   * - Time step while a symbol plays, or shortly before the play-out start of the new head
+     - ``dl_step_head_window``, ``probe_dl_mix``
+   * - DL section leaving its record queue against the start of its first symbol
+     - ``dl_head_pop_race``
+   * - Forward time step over the first symbol of a queued DL section
+     - ``dl_step_queued_walk``
+   * - U-plane of symbol m + 6 while m, started before a step, is still read
+     - ``dl_step_back_early``
+   * - PPS at the frame-ID wrap
+     - ``time_wrap_pps``, ``dl_frame_wrap``, ``ul_frame_wrap``, ``probe_ul_wrap``
+
+The requirements' targets, invariants and corner cases are traced in the section above. We found a
+test for each of them, and none is added here.
