@@ -287,7 +287,8 @@ base accounts for its own synchronizer latency, so "now" equals that position at
 
 - ``i_pps`` must stay high and low for at least 2 core cycles each. A PPS is ignored when its
   nanoseconds are 10^9 or more, when it comes fewer than 14 cycles after the previous accepted one, or
-  when ``i_pps`` is already high as the core reset ends.
+  when ``i_pps`` is already high in the first core cycle after the reset ends, because the block
+  takes a rising edge only from a low level that it sampled out of reset.
 - The first PPS after reset loads the position and locks the block (``IRQ_STATUS.LOCK``).
 - A later PPS whose expected position differs from "now" by at most 4 cycles (modulo P) changes
   nothing. The PPS at the frame-ID wrap, every 64 s, is such a PPS.
