@@ -14,9 +14,10 @@ Structure
 =================== ================================================================
 Module              Contents
 =================== ================================================================
-``gfh_sect_table``  consumer slot and stream size registers, carrier schedule copy, request
+``gfh_sect_table``  consumer slot and stream size registers, carrier hold, request
                     registers, eight lanes, counters
-``gfh_sect_admit``  lock, slot, window and range checks (7 cycles, one record a cycle)
+``gfh_sect_admit``  lock, slot, window and range checks (7 cycles, one record a cycle), queue
+                    room of each lane
 ``gfh_sect_queue``  record queue of one lane
 ``gfh_sect_lane``   writer, slot buffers and read ports of one stream
 ``gfh_sect_pkg``    storage sizes and the queued record
@@ -103,7 +104,7 @@ Arrival checks
 
 Every record is judged in a fixed order, and the first test that fails gives the outcome. Tests 2
 to 5 run in ``gfh_sect_admit``, which takes one record a cycle and needs 7 cycles. Test 1 is
-applied as the record leaves it, and tests 6 to 10 run in the lane when the record leaves its
+applied in its last stage, and tests 6 to 10 run in the lane when the record leaves its
 queue. Each rejected section adds one to its counter and pulses ``IRQ_SECT_REJECT``.
 
 ===== ================================================================== ========================
@@ -133,14 +134,22 @@ A record that finds its queue full is dropped whatever the later tests would say
 as a drop. The receive checks of the ingress drop a message with a bad symbol or PRB range or the
 wrong width as ``MALFORMED``, and one for a layer the carrier does not have as ``NOT_FOR_US``,
 before it becomes a record. Tests 4 and 8 therefore fail only for a section whose slot gets another
-carrier configuration after the receive checks. Test 4 takes ``i_car`` in stage 1, the cycle after
-the record is presented on ``i_rec``, and catches a ``CAR_CFG`` write in the few cycles between the
+carrier configuration after the receive checks. Test 4 takes ``i_car`` of the cycle in which the
+record is presented on ``i_rec``, registered and used in stage 1, and catches a ``CAR_CFG`` write in the few cycles between the
 receive checks and the table. Test 8 catches one that applies while the record waits in its queue.
 Test 8 does not repeat the width test. A record is taken 9 cycles or more after it was presented, so
 test 8 sees every write that test 4 sees. The DL instance uses ``cfg.dl_open`` and ``cfg.dl_close``,
 and the UL instance uses ``cfg.ul_open`` and ``cfg.ul_close``. Test 2 uses the lock and consumer
 slot of the cycle in which the record is presented on ``i_rec``. The queue count includes the record
 waiting at its head but not the one the writer is working on.
+
+``gfh_sect_admit`` keeps that count for every lane itself, so the push into a lane leaves a flop and
+no path runs from a lane output back into a lane through the glue. A push adds one in the cycle it
+is decided. A take, which the lane shows a cycle later as a reject output or as the rise of
+``o_busy``, removes one in the cycle it shows, and a take shown in the decision cycle already frees
+its entry for that decision. The count is thus that of the queue in the decision cycle, with the
+pushes still on their way, and the full test is made one cycle before the record reaches its lane.
+The push and its record are registered together and reach the lane in the cycle after the decision.
 
 The air time of the first symbol is ``slot * 307,200 + sym_offset(start_sym)``. The product is
 built from shifts (``2^18 + 2^15 + 2^13 + 2^12``) over two pipeline stages. The sum is always
@@ -206,23 +215,25 @@ Hazards
   UL instance ties ``i_open_sym`` to 0 and never rejects a record by test 7.
 - A carrier can shrink or lose a layer for a queued record's slot, so the lane also repeats the
   range test (test 8). ``gfh_sect_table`` registers, for every stream, the size of ``c`` and of
-  ``c + 1`` from ``car_cfg_for_slot`` beside the consumer slot registers. The size is the
+  ``c + 1`` from ``car_cfg_for_slot`` beside the consumer slot registers, as the stream's size in
+  both configurations and one choice per carrier and slot. The size is the
   carrier's ``prb``, or 0 where the stream's layer is at or above ``layers``, so one compare of
   ``end_prb`` covers both. The lane compares against both sizes and picks one with its slot match,
   and the pop decision gains only a compare against a flop.
 - Those sizes follow ``i_car`` one cycle late, so in the cycle in which ``i_car`` changes they still
-  hold the old configuration. ``gfh_sect_table`` keeps a copy of ``i_car`` from the cycle before
-  and, for each carrier whose ``i_car`` differs from its copy, holds the pops of its lanes for that
-  one cycle (``i_hold``). A record due then leaves a cycle later against the new sizes. A
+  hold the old configuration. The CSR raises ``o_car_load`` of a carrier in the cycle before its
+  ``i_car`` changes, and ``gfh_sect_table`` registers it and holds the pops of that carrier's lanes
+  for that one cycle (``i_hold``). A record due then leaves a cycle later against the new sizes. A
   ``CAR_CFG`` write with ``PREADY`` in cycle A changes ``i_car`` in cycle A + 1, so every record
   taken in A + 2 or later sees it and every record taken in A or earlier does not, as the interface
   specification requires under "Sections". The clear of a pending change also changes ``i_car`` and
   holds the pops in the same way. We chose the hold over sizes computed from ``i_car`` in the pop
-  cycle, which would put the slot compare of ``car_cfg_for_slot`` in front of the pop decision, and
-  over sizes taken from the next value of the CSR's schedule, which would need a new CSR port. The
-  hold costs one take per carrier change. ``a_size_current`` checks that in every other cycle the
-  registered sizes equal those of the current ``i_car``, and ``a_hold_no_pop`` that no record is
-  taken in a held cycle.
+  cycle, which would put the slot compare of ``car_cfg_for_slot`` in front of the pop decision.
+  The hold is flagged a cycle ahead rather than found by comparing ``i_car`` with a copy, because
+  that compare would run from the table's input port over the long nets to the lanes. The hold
+  costs one take per carrier change. ``a_size_current`` checks that in every other cycle the
+  registered sizes equal those of the current ``i_car``, ``a_hold_on_change`` that every change of
+  ``i_car`` holds the lanes, and ``a_hold_no_pop`` that no record is taken in a held cycle.
 - Lookups and writes to the same row are not ordered. A lookup during a write pass can see a
   section on some of its symbols and not yet on others.
 

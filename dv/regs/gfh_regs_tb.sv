@@ -217,6 +217,7 @@ module gfh_regs_tb;
       .i_tb(tb_state),
       .o_cfg(),
       .o_car(),
+      .o_car_load(),
       .o_dws_req(),
       .o_uws_req(),
       .o_ws_write(),

@@ -17,6 +17,7 @@ module gfh_csr
     input  tb_state_t                       i_tb,
     output cfg_t                            o_cfg,
     output car_cfg_sched_t [  NCARRIER-1:0] o_car,
+    output logic           [  NCARRIER-1:0] o_car_load,
     output logic                            o_dws_req,
     output logic                            o_uws_req,
     output logic                            o_ws_write,
@@ -254,21 +255,22 @@ module gfh_csr
 
   // CONFIGURATION
   gfh_csr_cfg u_cfg (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_tb     (i_tb),
-      .i_start  (cfg_start_r),
-      .i_word   (word_addr_r[CFG_WORD_W-1:0]),
-      .i_wdata  (wdata_r),
-      .o_done   (cfg_done),
-      .o_checked(cfg_checked),
-      .o_reason (cfg_reason),
-      .i_apply  (done_write && reg_r == R_CONFIG && !cfg_plain),
-      .o_plain  (cfg_plain),
-      .i_stage  (done_write && reg_r == R_CONFIG && cfg_plain),
-      .o_rd_data(cfg_rd_data),
-      .o_cfg    (o_cfg),
-      .o_car    (car_sched)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_tb      (i_tb),
+      .i_start   (cfg_start_r),
+      .i_word    (word_addr_r[CFG_WORD_W-1:0]),
+      .i_wdata   (wdata_r),
+      .o_done    (cfg_done),
+      .o_checked (cfg_checked),
+      .o_reason  (cfg_reason),
+      .i_apply   (done_write && reg_r == R_CONFIG && !cfg_plain),
+      .o_plain   (cfg_plain),
+      .i_stage   (done_write && reg_r == R_CONFIG && cfg_plain),
+      .o_rd_data (cfg_rd_data),
+      .o_cfg     (o_cfg),
+      .o_car     (car_sched),
+      .o_car_load(o_car_load)
   );
 
   assign o_car = car_sched;

@@ -18,7 +18,8 @@ module gfh_csr_cfg
     input  logic                          i_stage,    // last cycle of a plain word write
     output logic           [        31:0] o_rd_data,
     output cfg_t                          o_cfg,
-    output car_cfg_sched_t [NCARRIER-1:0] o_car
+    output car_cfg_sched_t [NCARRIER-1:0] o_car,
+    output logic           [NCARRIER-1:0] o_car_load   // o_car changes at the next edge
 );
 
   // WORDS AND FIELDS
@@ -400,8 +401,14 @@ module gfh_csr_cfg
   // keep their configuration. Before lock it applies at once.
   for (genvar c = 0; c < NCARRIER; c++) begin : g_car
     slot_idx_t since_eff;
+    logic      write;
+    logic      settle;
 
     assign since_eff = slot_sub(i_tb.slot, car_r[c].eff_slot);
+    assign write = accept && (i_word == car_word_index(c));
+    assign settle = car_r[c].pending && i_tb.locked && since_eff != '0 &&
+        since_eff < SLOT_W'(SLOT_PER_PERIOD / 2);
+    assign o_car_load[c] = write || settle;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -409,13 +416,12 @@ module gfh_csr_cfg
         car_r[c].new_cfg  <= CAR_RESET;
         car_r[c].eff_slot <= '0;
         car_r[c].pending  <= 1'b0;
-      end else if (accept && (i_word == car_word_index(c))) begin
+      end else if (write) begin
         car_r[c].old_cfg  <= i_tb.locked ? car_r[c].new_cfg : cand_car_r[c];
         car_r[c].new_cfg  <= cand_car_r[c];
         car_r[c].eff_slot <= i_tb.locked ? slot_add(i_tb.slot, SLOT_W'(2)) : i_tb.slot;
         car_r[c].pending  <= i_tb.locked;
-      end else if (car_r[c].pending && i_tb.locked && since_eff != '0 &&
-                   since_eff < SLOT_W'(SLOT_PER_PERIOD / 2)) begin
+      end else if (settle) begin
         car_r[c].pending <= 1'b0;
       end
     end

@@ -1,4 +1,4 @@
-// Arrival checks of C-plane sections ahead of the lane queues.
+// Arrival checks of C-plane sections and the queue room of each lane.
 module gfh_sect_admit
   import gfh_pkg::*;
   import gfh_sect_pkg::*;
@@ -19,19 +19,23 @@ module gfh_sect_admit
     input logic        i_rec_valid,
     input cplane_rec_t i_rec,
 
-    // RECORD AND ITS REJECT REASON, IF ANY
-    output logic                     o_valid,
-    output logic      [STREAM_W-1:0] o_stream,
-    output sect_rec_t                o_rec,
-    output logic                     o_rej_slot,
-    output logic                     o_rej_late,
-    output logic                     o_rej_range
+    // LANE TOOK ITS HEAD RECORD IN THE CYCLE BEFORE
+    input logic [NSTREAM-1:0] i_taken,
+
+    // RECORD AND ITS OUTCOME
+    output logic      [NSTREAM-1:0] o_push,
+    output sect_rec_t               o_rec,
+    output logic                    o_drop,
+    output logic                    o_rej_slot,
+    output logic                    o_rej_late,
+    output logic                    o_rej_range
 );
 
   localparam time_t HALF_PERIOD = time_t'(PERIOD_CYC / 2);
   localparam logic [TIME_W:0] PERIOD_WIDE = PERIOD_CYC;
   localparam int unsigned SYM_SUM_W = SYM_W + 1;
   localparam int unsigned PRB_SUM_W = NPRB_W + 1;
+  localparam int unsigned QUEUED_W = $clog2(QUEUE_DEPTH + 1);
 
   // Fields carried down the pipeline
   typedef struct packed {
@@ -230,19 +234,59 @@ module gfh_sect_admit
     else if (s6_fields_r.range_bad) rej_range = 1'b1;
   end
 
+  // QUEUE ROOM
+  // Each lane's records are counted here from the push decision until the lane reports the take,
+  // one cycle after it, so the push needs no combinational path from a lane. A take reported in
+  // the decision cycle frees its entry at once, which gives the same room as the queue's own count.
+  logic [NSTREAM-1:0][QUEUED_W-1:0] queued_r;
+  logic [NSTREAM-1:0]               room;
+  logic [NSTREAM-1:0]               arrive;
+  logic [NSTREAM-1:0]               push;
+  logic                             drop;
+  logic                             reject;
+
+  assign reject = rej_slot || rej_late || rej_range;
+
+  always_comb begin
+    for (int s = 0; s < NSTREAM; s++) begin
+      room[s]   = (queued_r[s] != QUEUED_W'(QUEUE_DEPTH)) || i_taken[s];
+      arrive[s] = s6_valid_r && (s6_fields_r.stream == STREAM_W'(s));
+      push[s]   = arrive[s] && room[s] && !reject;
+    end
+  end
+
+  assign drop = |(arrive & ~room);
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_valid <= 1'b0;
-    else o_valid <= s6_valid_r;
+    if (!i_rst_n) begin
+      queued_r <= '0;
+    end else begin
+      for (int s = 0; s < NSTREAM; s++) begin
+        queued_r[s] <= queued_r[s] + QUEUED_W'(push[s]) - QUEUED_W'(i_taken[s]);
+      end
+    end
+  end
+
+  // OUTCOME REGISTERS
+  // A record that finds its queue full is dropped whatever its other checks say.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_push      <= '0;
+      o_drop      <= 1'b0;
+      o_rej_slot  <= 1'b0;
+      o_rej_late  <= 1'b0;
+      o_rej_range <= 1'b0;
+    end else begin
+      o_push      <= push;
+      o_drop      <= drop;
+      o_rej_slot  <= s6_valid_r && !drop && rej_slot;
+      o_rej_late  <= s6_valid_r && !drop && rej_late;
+      o_rej_range <= s6_valid_r && !drop && rej_range;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s6_valid_r) begin
-      o_stream    <= s6_fields_r.stream;
-      o_rec       <= s6_fields_r.rec;
-      o_rej_slot  <= rej_slot;
-      o_rej_late  <= rej_late;
-      o_rej_range <= rej_range;
-    end
+    if (s6_valid_r) o_rec <= s6_fields_r.rec;
   end
 
   // UNUSED FIELDS
@@ -252,17 +296,28 @@ module gfh_sect_admit
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_one_reason :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $onehot0(
-      {o_rej_slot, o_rej_late, o_rej_range}
+  a_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_drop, |o_push, o_rej_slot, o_rej_late, o_rej_range}
   ))
-  else $error("gfh_sect_admit: more than one reason for a record");
+  else $error("gfh_sect_admit: more than one outcome for a record");
+  a_push_one_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_push))
+  else $error("gfh_sect_admit: record pushed into two lanes");
   a_every_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_valid |-> ##7 o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_valid |-> ##7 (o_drop || (|o_push) ||
+      o_rej_slot || o_rej_late || o_rej_range))
   else $error("gfh_sect_admit: record lost in the pipeline");
+  for (genvar s = 0; s < NSTREAM; s++) begin : g_queued_check
+    a_queued_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r[s] <= QUEUED_W'(QUEUE_DEPTH))
+    else $error("gfh_sect_admit: lane %0d counts %0d records", s, queued_r[s]);
+    a_taken_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken[s] |-> (queued_r[s] != '0))
+    else $error("gfh_sect_admit: lane %0d took a record that was never pushed", s);
+  end
   a_pass_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !(o_rej_slot || o_rej_late ||
-      o_rej_range) |-> (o_rec.start_prb <= o_rec.end_prb) && (o_rec.start_sym <= o_rec.end_sym) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_push) |-> (o_rec.start_prb <= o_rec.end_prb) && (o_rec.start_sym <= o_rec.end_sym) &&
       (int'(o_rec.end_prb) < NPRB_MAX) && (int'(o_rec.end_sym) < SYM_PER_SLOT))
   else $error("gfh_sect_admit: passed record with a bad range");
 `endif

@@ -12,6 +12,7 @@ module gfh_sect_table
     input tb_state_t                     i_tb,
     input cfg_t                          i_cfg,
     input car_cfg_sched_t [NCARRIER-1:0] i_car,
+    input logic           [NCARRIER-1:0] i_car_load, // i_car changes at the next edge
 
     // C-PLANE RECORDS
     input logic        i_rec_valid,
@@ -73,7 +74,6 @@ module gfh_sect_table
   slot_idx_t             cons_next_r;
   slot_idx_t             cons_next;
   logic      [SYM_W-1:0] open_sym_r;
-  logic                  hold_r;
 
   assign cons_next = slot_add(i_cons_slot, slot_idx_t'(1));
 
@@ -84,62 +84,90 @@ module gfh_sect_table
       cons_slot_r  <= '0;
       cons_next_r  <= '0;
       open_sym_r   <= '0;
-      hold_r       <= 1'b0;
     end else begin
       locked_r     <= i_tb.locked;
       cons_valid_r <= i_cons_valid;
       cons_slot_r  <= i_cons_slot;
       cons_next_r  <= cons_next;
       open_sym_r   <= i_open_sym;
-      hold_r       <= i_hold;
+    end
+  end
+
+  // CONFIGURATION OF THE ARRIVAL CHECKS
+  car_cfg_sched_t [NCARRIER-1:0] car_r;
+  logic           [  CYCW_W-1:0] open_r;
+  logic           [  CYCW_W-1:0] close_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      car_r   <= '0;
+      open_r  <= '0;
+      close_r <= '0;
+    end else begin
+      car_r   <= i_car;
+      open_r  <= UL ? i_cfg.ul_open : i_cfg.dl_open;
+      close_r <= UL ? i_cfg.ul_close : i_cfg.dl_close;
     end
   end
 
   // STREAM SIZE OF THE CONSUMER SLOT AND THE NEXT
-  // Registered beside the consumer slot, so they pair with cons_slot_r and cons_next_r. A stream
-  // whose layer is off in a slot gets size 0 there, so the one compare at the queue head covers
-  // both the PRB range and the layer.
-  // The layer gate is applied to both configurations of the schedule before the slot picks one,
-  // so it stays off the path through the slot compare of car_cfg_for_slot.
-  car_cfg_sched_t [NSTREAM-1:0]             stream_sched;
-  logic           [NSTREAM-1:0][NPRB_W-1:0] cons_prb_r;
-  logic           [NSTREAM-1:0][NPRB_W-1:0] next_prb_r;
+  // Both sizes of every stream and the choice between them are registered beside the consumer slot,
+  // so they pair with cons_slot_r and cons_next_r, and a lane sees a flop and one multiplexer. A
+  // stream whose layer is off in a configuration gets size 0 there, so the one compare at the queue
+  // head covers both the PRB range and the layer. The slot compare of car_cfg_for_slot is made once
+  // per carrier on the offset of the consumer slot from eff_slot, and for the next slot against
+  // bounds one lower.
+  localparam slot_idx_t HALF_SLOTS = slot_idx_t'(SLOT_PER_PERIOD / 2);
+  localparam slot_idx_t NEXT_OLD_FIRST = slot_idx_t'(SLOT_PER_PERIOD / 2 - 1);
+  localparam slot_idx_t LAST_SLOT = slot_idx_t'(SLOT_PER_PERIOD - 1);
+
+  logic      [ NSTREAM-1:0][NPRB_W-1:0] old_prb_r;
+  logic      [ NSTREAM-1:0][NPRB_W-1:0] new_prb_r;
+  slot_idx_t [NCARRIER-1:0]             since_eff;
+  logic      [NCARRIER-1:0]             cons_old_r;
+  logic      [NCARRIER-1:0]             next_old_r;
+  logic      [ NSTREAM-1:0][NPRB_W-1:0] cons_prb;
+  logic      [ NSTREAM-1:0][NPRB_W-1:0] next_prb;
 
   always_comb begin
-    for (int s = 0; s < NSTREAM; s++) begin
-      stream_sched[s] = i_car[s/NLAYER];
-      stream_sched[s].old_cfg.prb = stream_prb(i_car[s/NLAYER].old_cfg, LAYER_W'(s % NLAYER));
-      stream_sched[s].new_cfg.prb = stream_prb(i_car[s/NLAYER].new_cfg, LAYER_W'(s % NLAYER));
-    end
+    for (int c = 0; c < NCARRIER; c++) since_eff[c] = slot_sub(i_cons_slot, i_car[c].eff_slot);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cons_prb_r <= '0;
-      next_prb_r <= '0;
+      old_prb_r  <= '0;
+      new_prb_r  <= '0;
+      cons_old_r <= '0;
+      next_old_r <= '0;
     end else begin
       for (int s = 0; s < NSTREAM; s++) begin
-        cons_prb_r[s] <= car_cfg_for_slot(stream_sched[s], i_cons_slot).prb;
-        next_prb_r[s] <= car_cfg_for_slot(stream_sched[s], cons_next).prb;
+        old_prb_r[s] <= stream_prb(i_car[s/NLAYER].old_cfg, LAYER_W'(s % NLAYER));
+        new_prb_r[s] <= stream_prb(i_car[s/NLAYER].new_cfg, LAYER_W'(s % NLAYER));
+      end
+      for (int c = 0; c < NCARRIER; c++) begin
+        cons_old_r[c] <= i_car[c].pending && (since_eff[c] >= HALF_SLOTS);
+        next_old_r[c] <= i_car[c].pending && (since_eff[c] >= NEXT_OLD_FIRST) &&
+            (since_eff[c] != LAST_SLOT);
       end
     end
   end
 
-  // CARRIER SCHEDULE CHANGE
-  // The sizes above follow i_car one cycle late. The lanes of a carrier take no record in the
-  // cycle its schedule changes, so no record is tested against a size that a write has just
-  // replaced. Computing the size from i_car in the pop cycle instead would put the slot compare of
-  // car_cfg_for_slot in front of the pop decision.
-  car_cfg_sched_t [NCARRIER-1:0] car_seen_r;
-  logic           [NCARRIER-1:0] car_moved;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) car_seen_r <= '0;
-    else car_seen_r <= i_car;
+  always_comb begin
+    for (int s = 0; s < NSTREAM; s++) begin
+      cons_prb[s] = cons_old_r[s/NLAYER] ? old_prb_r[s] : new_prb_r[s];
+      next_prb[s] = next_old_r[s/NLAYER] ? old_prb_r[s] : new_prb_r[s];
+    end
   end
 
-  always_comb begin
-    for (int c = 0; c < NCARRIER; c++) car_moved[c] = (i_car[c] != car_seen_r[c]);
+  // CARRIER SCHEDULE CHANGE AND PLAY-OUT HOLD
+  // The sizes above follow i_car one cycle late. The lanes of a carrier take no record in the
+  // cycle its schedule changes, so no record is tested against a size that a write has just
+  // replaced. The CSR flags the change in the cycle before (i_car_load), so the hold is a flop.
+  logic [NCARRIER-1:0] lane_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lane_hold_r <= '0;
+    else lane_hold_r <= i_car_load | {NCARRIER{i_hold}};
   end
 
   // LIST HOLD
@@ -169,73 +197,56 @@ module gfh_sect_table
   endfunction
 
   // ARRIVAL CHECKS
-  logic                     admit_valid;
-  logic      [STREAM_W-1:0] admit_stream;
-  sect_rec_t                admit_rec;
-  logic                     admit_rej_slot;
-  logic                     admit_rej_late;
-  logic                     admit_rej_range;
+  logic      [NSTREAM-1:0] lane_taken;
+  logic      [NSTREAM-1:0] push;
+  sect_rec_t               admit_rec;
+  logic                    drop;
+  logic                    admit_rej_slot;
+  logic                    admit_rej_late;
+  logic                    admit_rej_range;
 
   gfh_sect_admit u_admit (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_locked    (locked_r),
-      .i_open      (UL ? i_cfg.ul_open : i_cfg.dl_open),
-      .i_close     (UL ? i_cfg.ul_close : i_cfg.dl_close),
-      .i_car       (i_car),
+      .i_open      (open_r),
+      .i_close     (close_r),
+      .i_car       (car_r),
       .i_cons_valid(cons_valid_r),
       .i_cons_slot (cons_slot_r),
       .i_cons_next (cons_next_r),
       .i_rec_valid (i_rec_valid),
       .i_rec       (i_rec),
-      .o_valid     (admit_valid),
-      .o_stream    (admit_stream),
+      .i_taken     (lane_taken),
+      .o_push      (push),
       .o_rec       (admit_rec),
+      .o_drop      (drop),
       .o_rej_slot  (admit_rej_slot),
       .o_rej_late  (admit_rej_late),
       .o_rej_range (admit_rej_range)
   );
 
-  // QUEUE ADMISSION
-  // A record that finds its stream's queue full is dropped whatever its other checks say.
-  logic [NSTREAM-1:0] lane_full;
-  logic               drop;
-  logic               admit_reject;
-  logic               push;
-
-  assign drop         = admit_valid && lane_full[admit_stream];
-  assign admit_reject = admit_rej_slot || admit_rej_late || admit_rej_range;
-  assign push         = admit_valid && !lane_full[admit_stream] && !admit_reject;
-
   // REQUEST REGISTERS
-  logic                       lk1_valid_r;
-  logic      [     CAR_W-1:0] lk1_carrier_r;
-  slot_idx_t                  lk1_slot_r;
-  logic      [     SYM_W-1:0] lk1_sym_r;
-  logic      [     PRB_W-1:0] lk1_prb_r;
-  logic      [     CAR_W-1:0] lk2_carrier_r;
-  logic      [     CAR_W-1:0] lk3_carrier_r;
-  logic                       ls1_valid_r;
-  logic      [     CAR_W-1:0] ls1_carrier_r;
-  slot_idx_t                  ls1_slot_r;
-  logic      [     SYM_W-1:0] ls1_sym_r;
-  logic      [     CAR_W-1:0] ls2_carrier_r;
-  logic                       list1_valid_r;
-  logic      [  STREAM_W-1:0] list1_stream_r;
-  slot_idx_t                  list1_slot_r;
-  logic      [     SYM_W-1:0] list1_sym_r;
-  logic      [LIST_IDX_W-1:0] list1_idx_r;
-  logic      [  STREAM_W-1:0] list2_stream_r;
+  logic                     lk1_valid_r;
+  logic      [   CAR_W-1:0] lk1_carrier_r;
+  slot_idx_t                lk1_slot_r;
+  logic      [   SYM_W-1:0] lk1_sym_r;
+  logic      [   PRB_W-1:0] lk1_prb_r;
+  logic                     ls1_valid_r;
+  logic      [   CAR_W-1:0] ls1_carrier_r;
+  slot_idx_t                ls1_slot_r;
+  logic      [   SYM_W-1:0] ls1_sym_r;
+  logic      [   CAR_W-1:0] ls2_carrier_r;
+  logic      [STREAM_W-1:0] list1_stream_r;
+  logic      [STREAM_W-1:0] list2_stream_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lk1_valid_r   <= 1'b0;
-      ls1_valid_r   <= 1'b0;
-      list1_valid_r <= 1'b0;
+      lk1_valid_r <= 1'b0;
+      ls1_valid_r <= 1'b0;
     end else begin
-      lk1_valid_r   <= i_lk_req && in_table(i_lk_slot);
-      ls1_valid_r   <= i_ls_req && in_table(i_ls_slot);
-      list1_valid_r <= i_list_req && (in_table(i_list_slot) || list_hold_nxt);
+      lk1_valid_r <= i_lk_req && in_table(i_lk_slot);
+      ls1_valid_r <= i_ls_req && in_table(i_ls_slot);
     end
   end
 
@@ -244,17 +255,38 @@ module gfh_sect_table
     lk1_slot_r     <= i_lk_slot;
     lk1_sym_r      <= i_lk_sym;
     lk1_prb_r      <= i_lk_prb;
-    lk2_carrier_r  <= lk1_carrier_r;
-    lk3_carrier_r  <= lk2_carrier_r;
     ls1_carrier_r  <= i_ls_carrier;
     ls1_slot_r     <= i_ls_slot;
     ls1_sym_r      <= i_ls_sym;
     ls2_carrier_r  <= ls1_carrier_r;
     list1_stream_r <= i_list_stream;
-    list1_slot_r   <= i_list_slot;
-    list1_sym_r    <= i_list_sym;
-    list1_idx_r    <= i_list_idx;
     list2_stream_r <= list1_stream_r;
+  end
+
+  // LIST REQUEST REGISTERS
+  // Each lane has its own copy, loaded only for its stream, so no request net fans out to all
+  // eight lanes.
+  logic      [NSTREAM-1:0]                 list1_valid_r;
+  slot_idx_t [NSTREAM-1:0]                 list1_slot_r;
+  logic      [NSTREAM-1:0][     SYM_W-1:0] list1_sym_r;
+  logic      [NSTREAM-1:0][LIST_IDX_W-1:0] list1_idx_r;
+  logic                                    list_take;
+
+  assign list_take = i_list_req && (in_table(i_list_slot) || list_hold_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) list1_valid_r <= '0;
+    else list1_valid_r <= list_take ? NSTREAM'(1) << i_list_stream : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NSTREAM; s++) begin
+      if (i_list_req && (i_list_stream == STREAM_W'(s))) begin
+        list1_slot_r[s] <= i_list_slot;
+        list1_sym_r[s]  <= i_list_sym;
+        list1_idx_r[s]  <= i_list_idx;
+      end
+    end
   end
 
   // LANES
@@ -262,6 +294,7 @@ module gfh_sect_table
   logic        [NSTREAM-1:0]                 lane_rej_slot;
   logic        [NSTREAM-1:0]                 lane_rej_late;
   logic        [NSTREAM-1:0]                 lane_busy;
+  logic        [NSTREAM-1:0]                 lane_full;
   logic        [NSTREAM-1:0]                 lane_rej_range;
   logic        [NSTREAM-1:0]                 lane_rej_overlap;
   logic        [NSTREAM-1:0]                 lane_rej_full;
@@ -276,15 +309,15 @@ module gfh_sect_table
     ) u_lane (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_push       (push && (admit_stream == STREAM_W'(s))),
+        .i_push       (push[s]),
         .i_push_rec   (admit_rec),
         .o_full       (lane_full[s]),
         .i_cons_valid (cons_valid_r),
         .i_cons_slot  (cons_slot_r),
         .i_cons_next  (cons_next_r),
-        .i_hold       (car_moved[s/NLAYER] || hold_r),
-        .i_cons_prb   (cons_prb_r[s]),
-        .i_next_prb   (next_prb_r[s]),
+        .i_hold       (lane_hold_r[s/NLAYER]),
+        .i_cons_prb   (cons_prb[s]),
+        .i_next_prb   (next_prb[s]),
         .i_list_hold  (list_hold_r),
         .i_open_sym   (open_sym_r),
         .o_rej_slot   (lane_rej_slot[s]),
@@ -302,23 +335,31 @@ module gfh_sect_table
         .i_ls_slot    (ls1_slot_r),
         .i_ls_sym     (ls1_sym_r),
         .o_ls_alloc   (lane_ls_alloc[s]),
-        .i_list_valid (list1_valid_r && (list1_stream_r == STREAM_W'(s))),
-        .i_list_slot  (list1_slot_r),
-        .i_list_sym   (list1_sym_r),
-        .i_list_idx   (list1_idx_r),
+        .i_list_valid (list1_valid_r[s]),
+        .i_list_slot  (list1_slot_r[s]),
+        .i_list_sym   (list1_sym_r[s]),
+        .i_list_idx   (list1_idx_r[s]),
         .o_list_sect  (lane_list_sect[s]),
         .o_list_count (lane_list_count[s])
     );
   end
 
+  // TAKES
+  // A lane takes its head either to reject it, which shows on a reject output the cycle after, or
+  // to start its writer, which shows as the rise of o_busy.
+  assign lane_taken = lane_rej_slot | lane_rej_late | lane_rej_range | (lane_busy & ~o_busy);
+
   // LOOKUP RESULTS
+  // Only the lanes of the requested carrier answer, and the others give the empty entry, so the
+  // carriers are merged with an OR.
   sect_entry_t [NLAYER-1:0]             lk_entry_nxt;
   logic        [NLAYER-1:0][NPRB_W-1:0] ls_alloc_nxt;
   logic        [NLAYER-1:0][NPRB_W-1:0] ls3_alloc_r;
 
   always_comb begin
     for (int l = 0; l < NLAYER; l++) begin
-      lk_entry_nxt[l] = lane_lk_entry[int'(lk3_carrier_r)*NLAYER+l];
+      lk_entry_nxt[l] = '0;
+      for (int c = 0; c < NCARRIER; c++) lk_entry_nxt[l] |= lane_lk_entry[c*NLAYER+l];
       ls_alloc_nxt[l] = lane_ls_alloc[int'(ls2_carrier_r)*NLAYER+l];
     end
   end
@@ -348,9 +389,9 @@ module gfh_sect_table
   logic                      any_reject;
 
   always_comb begin
-    rej_slot_sum    = LANE_CNT_W'(admit_valid && !drop && admit_rej_slot);
-    rej_late_sum    = LANE_CNT_W'(admit_valid && !drop && admit_rej_late);
-    rej_range_sum   = LANE_CNT_W'(admit_valid && !drop && admit_rej_range);
+    rej_slot_sum    = LANE_CNT_W'(admit_rej_slot);
+    rej_late_sum    = LANE_CNT_W'(admit_rej_late);
+    rej_range_sum   = LANE_CNT_W'(admit_rej_range);
     rej_overlap_sum = '0;
     rej_full_sum    = '0;
     for (int s = 0; s < NSTREAM; s++) begin
@@ -369,7 +410,7 @@ module gfh_sect_table
     cnt_nxt[C_DROP]        = CNT_INC_W'(drop);
   end
 
-  assign any_reject = (admit_valid && !drop && admit_reject) || (|lane_rej_slot) ||
+  assign any_reject = admit_rej_slot || admit_rej_late || admit_rej_range || (|lane_rej_slot) ||
       (|lane_rej_late) || (|lane_rej_range) || (|lane_rej_overlap) || (|lane_rej_full);
 
   always_ff @(posedge i_clk) begin
@@ -399,9 +440,35 @@ module gfh_sect_table
   end
 
 `ifndef SYNTHESIS
-  a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !lane_full[admit_stream])
-  else $error("gfh_sect_table: push into a full record queue");
+  for (genvar s = 0; s < NSTREAM; s++) begin : g_push_check
+    a_push_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) push[s] |-> !lane_full[s])
+    else $error("gfh_sect_table: push into the full record queue of lane %0d", s);
+  end
+
+  // Only the lanes of the requested carrier answer a lookup
+  for (genvar l = 0; l < NLAYER; l++) begin : g_lookup_check
+    a_lookup_one_carrier :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+        {lane_lk_entry[l] != '0, lane_lk_entry[NLAYER+l] != '0}
+    ) <= 1)
+    else $error("gfh_sect_table: both carriers answer a lookup of layer %0d", l);
+  end
+
+  // The CSR flags every change of i_car a cycle ahead
+  logic [NCARRIER-1:0] car_moved;
+
+  always_comb begin
+    for (int c = 0; c < NCARRIER; c++) car_moved[c] = (i_car[c] != car_r[c]);
+  end
+
+  for (genvar c = 0; c < NCARRIER; c++) begin : g_hold_check
+    a_hold_on_change :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && car_moved[c] |-> lane_hold_r[c])
+    else $error("gfh_sect_table: carrier %0d changed with no hold of its lanes", c);
+  end
 
   // In every cycle a lane can take a record, its sizes are those of the schedule in effect
   logic [NSTREAM-1:0][NPRB_W-1:0] cons_prb_now;
@@ -437,7 +504,7 @@ module gfh_sect_table
   for (genvar s = 0; s < NSTREAM; s++) begin : g_size_check
     a_size_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !car_moved[s/NLAYER] |->
-        (cons_prb_r[s] == cons_prb_now[s]) && (next_prb_r[s] == next_prb_now[s]))
+        (cons_prb[s] == cons_prb_now[s]) && (next_prb[s] == next_prb_now[s]))
     else $error("gfh_sect_table: lane %0d holds a size that the carrier schedule has replaced", s);
   end
 `endif

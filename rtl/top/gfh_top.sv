@@ -65,6 +65,7 @@ module gfh_top
   tb_state_t                                                    tb;
   cfg_t                                                         cfg;
   car_cfg_sched_t [    NCARRIER-1:0]                            car;
+  logic           [    NCARRIER-1:0]                            car_load;
 
   // COUNTER AND INTERRUPT EVENTS
   cnt_inc_t                                                     cnt_tb;
@@ -268,6 +269,7 @@ module gfh_top
       .i_tb                (tb),
       .o_cfg               (cfg),
       .o_car               (car),
+      .o_car_load          (car_load),
       .o_dws_req           (dws_apb_req),
       .o_uws_req           (uws_apb_req),
       .o_ws_write          (ws_apb_write),
@@ -356,6 +358,7 @@ module gfh_top
       .i_tb         (tb),
       .i_cfg        (cfg),
       .i_car        (car),
+      .i_car_load   (car_load),
       .i_rec_valid  (cp_valid && !cp_ul),
       .i_rec        (cp_rec),
       .i_cons_valid (dl_cons_valid),
@@ -513,6 +516,7 @@ module gfh_top
       .i_tb         (tb),
       .i_cfg        (cfg),
       .i_car        (car),
+      .i_car_load   (car_load),
       .i_rec_valid  (cp_valid && cp_ul),
       .i_rec        (cp_rec),
       .i_cons_valid (ul_cons_valid),
