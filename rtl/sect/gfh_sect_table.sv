@@ -227,18 +227,16 @@ module gfh_sect_table
   );
 
   // REQUEST REGISTERS
-  logic                     lk1_valid_r;
-  logic      [   CAR_W-1:0] lk1_carrier_r;
-  slot_idx_t                lk1_slot_r;
-  logic      [   SYM_W-1:0] lk1_sym_r;
-  logic      [   PRB_W-1:0] lk1_prb_r;
-  logic                     ls1_valid_r;
-  logic      [   CAR_W-1:0] ls1_carrier_r;
-  slot_idx_t                ls1_slot_r;
-  logic      [   SYM_W-1:0] ls1_sym_r;
-  logic      [   CAR_W-1:0] ls2_carrier_r;
-  logic      [STREAM_W-1:0] list1_stream_r;
-  logic      [STREAM_W-1:0] list2_stream_r;
+  logic                  lk1_valid_r;
+  logic      [CAR_W-1:0] lk1_carrier_r;
+  slot_idx_t             lk1_slot_r;
+  logic      [SYM_W-1:0] lk1_sym_r;
+  logic      [PRB_W-1:0] lk1_prb_r;
+  logic                  ls1_valid_r;
+  logic      [CAR_W-1:0] ls1_carrier_r;
+  slot_idx_t             ls1_slot_r;
+  logic      [SYM_W-1:0] ls1_sym_r;
+  logic      [CAR_W-1:0] ls2_carrier_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,42 +249,65 @@ module gfh_sect_table
   end
 
   always_ff @(posedge i_clk) begin
-    lk1_carrier_r  <= i_lk_carrier;
-    lk1_slot_r     <= i_lk_slot;
-    lk1_sym_r      <= i_lk_sym;
-    lk1_prb_r      <= i_lk_prb;
-    ls1_carrier_r  <= i_ls_carrier;
-    ls1_slot_r     <= i_ls_slot;
-    ls1_sym_r      <= i_ls_sym;
-    ls2_carrier_r  <= ls1_carrier_r;
-    list1_stream_r <= i_list_stream;
-    list2_stream_r <= list1_stream_r;
+    lk1_carrier_r <= i_lk_carrier;
+    lk1_slot_r    <= i_lk_slot;
+    lk1_sym_r     <= i_lk_sym;
+    lk1_prb_r     <= i_lk_prb;
+    ls1_carrier_r <= i_ls_carrier;
+    ls1_slot_r    <= i_ls_slot;
+    ls1_sym_r     <= i_ls_sym;
+    ls2_carrier_r <= ls1_carrier_r;
   end
 
   // LIST REQUEST REGISTERS
-  // Each lane has its own copy, loaded only for its stream, so no request net fans out to all
-  // eight lanes.
-  logic      [NSTREAM-1:0]                 list1_valid_r;
+  // Each UL lane has its own copy, loaded only for its stream, so no request net fans out to all
+  // eight lanes. The table test is made on the registered request against the consumer registers,
+  // which hold the values of the request cycle.
+  logic      [NSTREAM-1:0]                 list1_req_r;
   slot_idx_t [NSTREAM-1:0]                 list1_slot_r;
   logic      [NSTREAM-1:0][     SYM_W-1:0] list1_sym_r;
   logic      [NSTREAM-1:0][LIST_IDX_W-1:0] list1_idx_r;
-  logic                                    list_take;
+  logic      [NSTREAM-1:0]                 list1_valid;
+  logic      [NSTREAM-1:0]                 list2_req_r;
 
-  assign list_take = i_list_req && (in_table(i_list_slot) || list_hold_nxt);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) list1_valid_r <= '0;
-    else list1_valid_r <= list_take ? NSTREAM'(1) << i_list_stream : '0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NSTREAM; s++) begin
-      if (i_list_req && (i_list_stream == STREAM_W'(s))) begin
-        list1_slot_r[s] <= i_list_slot;
-        list1_sym_r[s]  <= i_list_sym;
-        list1_idx_r[s]  <= i_list_idx;
+  if (UL) begin : g_list_req
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        list1_req_r <= '0;
+        list2_req_r <= '0;
+      end else begin
+        list1_req_r <= i_list_req ? NSTREAM'(1) << i_list_stream : '0;
+        list2_req_r <= list1_req_r;
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      for (int s = 0; s < NSTREAM; s++) begin
+        if (i_list_req && (i_list_stream == STREAM_W'(s))) begin
+          list1_slot_r[s] <= i_list_slot;
+          list1_sym_r[s]  <= i_list_sym;
+          list1_idx_r[s]  <= i_list_idx;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int s = 0; s < NSTREAM; s++) begin
+        list1_valid[s] = list1_req_r[s] && (list_hold_r || (cons_valid_r &&
+            ((list1_slot_r[s] == cons_slot_r) || (list1_slot_r[s] == cons_next_r))));
+      end
+    end
+  end else begin : g_no_list_req
+    logic unused_list;
+
+    assign unused_list = ^{i_list_req, i_list_stream, i_list_slot, i_list_sym, i_list_idx,
+        list1_req_r};
+    assign list1_req_r = '0;
+    assign list1_slot_r = '0;
+    assign list1_sym_r = '0;
+    assign list1_idx_r = '0;
+    assign list1_valid = '0;
+    assign list2_req_r = '0;
   end
 
   // LANES
@@ -335,7 +356,7 @@ module gfh_sect_table
         .i_ls_slot    (ls1_slot_r),
         .i_ls_sym     (ls1_sym_r),
         .o_ls_alloc   (lane_ls_alloc[s]),
-        .i_list_valid (list1_valid_r[s]),
+        .i_list_valid (list1_valid[s]),
         .i_list_slot  (list1_slot_r[s]),
         .i_list_sym   (list1_sym_r[s]),
         .i_list_idx   (list1_idx_r[s]),
@@ -376,8 +397,17 @@ module gfh_sect_table
     end
   end
 
-  assign o_list_sect  = lane_list_sect[list2_stream_r];
-  assign o_list_count = lane_list_count[list2_stream_r];
+  // LIST RESULTS
+  // A lane gives count 0 unless it answers, and its list entry is taken only from the requested
+  // lane, so both merge with an OR.
+  always_comb begin
+    o_list_sect  = '0;
+    o_list_count = '0;
+    for (int s = 0; s < NSTREAM; s++) begin
+      if (UL && list2_req_r[s]) o_list_sect |= lane_list_sect[s];
+      if (UL) o_list_count |= lane_list_count[s];
+    end
+  end
 
   // COUNTERS AND INTERRUPT
   logic     [LANE_CNT_W-1:0] rej_slot_sum;
