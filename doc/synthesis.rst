@@ -156,31 +156,19 @@ the first with the reference pin, confirm this (next section).
 Results
 -------
 
-The figures below are from ``make synth`` on the RTL of commit f0e1d72, except those of the
-beamformer and combiner, which are from commit ad821d5, those of ``gfh_tx_sched`` and
-``gfh_egress``, which are from commit 73dc99a, and that of ``gfh_ul_capture``, from commit
-e1efc61. Each run was made on the commit given here, and the files of its unit did not change
-between that commit and the one of its row.
-The package ``gfh_pkg`` gained two types after commit 509e1d6 (the capture configuration and the MTU
-bit of a queued UL section), which only the UL capture, the transmit scheduler and the top level use.
+The figures below are from ``make synth`` on commit 758dfac for ten units and the glue of the top
+level: the time base, CSR block, ingress, decompressor, beamformer, combiner, play-out, UL capture,
+transmit scheduler and egress. The eleven runs took 48 min on two jobs beside two layout runs and test
+builds, with at most 0.9 GB in one process. The jitter buffer, both section tables and both weight
+stores are from commit 156cc9e. Their files have not changed since, and the package has only gained
+the tag bit of three records (the capture configuration, the UL grant and the queued UL section),
+which these five units do not use.
 
-- Both section tables and ``gfh_playout`` are from commit f0e1d72. With ``gfh_ul_capture`` and
-  ``gfh_tx_sched``, from commit d869d16, the five took 38 min beside two layout runs and a CI run,
-  the last two side by side on two jobs and the other three one after another on one.
-- ``gfh_dl_beamformer`` and ``gfh_ul_combiner`` are from commit ad821d5, which builds each of them
-  from four chain modules ("Beamforming units"). The two took 18 min side by side on two jobs beside
-  two layout runs and test builds.
-- ``gfh_time_base``, ``gfh_csr``, ``gfh_ingress``, ``gfh_bfp_decomp``, ``gfh_dl_jb``, both weight
-  stores and ``gfh_egress`` are from commit 509e1d6, where the beamformer and combiner were also
-  run. The ten took 118 min one after another on one job beside two layout runs and test builds.
-  Each gave the same cells and slacks as its earlier run on commit 55fd50c, 97098bb or ed0ae18.
-- ``gfh_tx_sched`` and ``gfh_egress`` were run again on commit 73dc99a, which drops a UL packet
-  larger than the bucket at the grant decision and carries the tag setting with each packet. The
-  two took 7 min side by side on two jobs beside layout runs. Before it they had 28,670 cells and
-  217.2 ps (commit d869d16), and 25,922 cells, 365.8 ps and 1,628.9 ps on the MAC clock (commit
-  509e1d6).
-- ``gfh_ul_capture`` was run again on commit e1efc61, whose tag bit widens its capture
-  configuration. It had 105,866 cells and 467.6 ps on commit d869d16.
+Nine of the ten units gave the cells and slacks of their previous runs again, digit for digit. The
+CSR block, last run on commit 509e1d6, has since rounded the bucket rule to whole beats, and went from
+53,243 cells and 659.0 ps to 53,573 cells and 562.1 ps. Its worst path now runs from the time base
+(``i_tb``) into the carrier configuration of ``gfh_csr_cfg``, a module that did not change, so the
+slack follows the mapping of the flattened unit.
 
 On commit 97098bb we synthesized nine units again: the time base, ingress, jitter buffer, both weight
 stores, play-out, uplink capture, transmit scheduler and egress. Eight of
@@ -215,9 +203,9 @@ included, before the fan-out buffers.
      - 33.2
      - 0
    * - ``gfh_csr``
-     - 53,243
+     - 53,573
      - 0
-     - 659.0
+     - 562.1
      -
      - 0
      - 35.7
@@ -327,7 +315,7 @@ included, before the fan-out buffers.
      - 22.1 (MAC 36.7)
      - 0
 
-The 15 runs add up to 1,010,907 cells, one run for every unit instance of the top level.
+The 15 runs add up to 1,011,237 cells, one run for every unit instance of the top level.
 
 Since commit 2aa9eb2, ``gfh_cmac`` builds its multiplies from radix-4 Booth partial products and a
 carry-save tree, and both units meet setup. On commit ab65dc8, where each multiply was split into two
