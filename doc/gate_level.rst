@@ -41,25 +41,11 @@ with an unknown enable writes X. Verilator turns the X of the models into random
 Netlists of the runs
 --------------------
 
-The gate-level runs sign off the RTL of commit f0e1d72. Every netlist comes from a run of ``make
-synth`` on a commit whose RTL of that unit is the RTL of commit f0e1d72, as listed in the synthesis
-note. The glue of ``gfh_top`` was synthesized on commit f0e1d72 by ``make sta-top`` just before the
-X check. We ran the two targets of ``make gate`` one after the other with ``JOBS=1``, beside a layout
-run, because memory was short.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Commit of the netlists
-     - Units
-   * - f0e1d72
-     - glue, ``gfh_playout``, ``gfh_sect_table``, ``gfh_sect_table_dl``
-   * - d869d16
-     - ``gfh_ul_capture``, ``gfh_tx_sched``
-   * - 509e1d6
-     - ``gfh_time_base``, ``gfh_csr``, ``gfh_ingress``, ``gfh_bfp_decomp``, ``gfh_dl_jb``,
-       ``gfh_weight_store``, ``gfh_weight_store_ul``, ``gfh_dl_beamformer``, ``gfh_ul_combiner``,
-       ``gfh_egress``
+The latest runs are on the RTL of commit 758dfac. The netlists of ten units and the glue of
+``gfh_top`` come from ``make synth`` on that commit. Those of the jitter buffer, both section tables
+and both weight stores come from commit 156cc9e, whose files of these units are those of commit
+758dfac apart from the tag bit of three package records that they do not use (synthesis note,
+"Results").
 
 .. list-table::
    :header-rows: 1
@@ -68,38 +54,38 @@ run, because memory was short.
      - Netlists
      - RTL of the other units
      - Result
+   * - ``dl_basic`` and ``ul_basic``
+     - ``gfh_dl_beamformer``, ``gfh_ul_combiner``
+     - 758dfac
+     - both pass
+   * - ``dl_basic`` and ``ul_basic``
+     - ``gfh_tx_sched``, ``gfh_egress``, ``gfh_ul_capture``
+     - 758dfac
+     - both pass
    * - X check
      - glue and all 15 unit runs
      - none
-     - passes
-   * - ``dl_basic`` and ``ul_basic``
-     - the nine units of ``GATE_UNITS`` (below)
-     - f0e1d72
-     - both pass
+     - not run
 
-Both checks also passed on the RTL of commit 4dc6cfd, and on the RTL of commit ef64cf3, with the netlists of commit 55fd50c and, for
-the section tables and the glue, of commit ef64cf3. ``dl_basic`` and ``ul_basic`` passed on the RTL
-and netlists of commit 55fd50c, both with the nine units and with the beamformer and combiner alone,
-the first gate-level runs of the Booth multiplier and carry-save tree of ``gfh_cmac``. Before that,
-the X check passed on netlists of commits 5ef33b0 and ab65dc8, and the two tests with seven units as
-netlists on commit 5ef33b0.
+The default build of nine units was not run on this commit. It last passed both tests on the RTL of
+commit f0e1d72, where the X check also passed, and the earlier runs are listed in "Earlier runs".
 
 Top-level tests
 ---------------
 
 ``make gate`` builds the RTL top with the units of ``GATE_UNITS`` as netlists and the others as RTL.
-By default these are nine units, 403,695 cells or 40 % of the 1,008,243 cells of the synthesis
+By default these are nine units, 400,821 cells or 40 % of the 1,011,237 cells of the synthesis
 table:
 
 - ``gfh_time_base`` (6,231 cells)
-- ``gfh_csr`` (53,243 cells)
+- ``gfh_csr`` (53,573 cells)
 - ``gfh_ingress`` (24,515 cells)
 - ``gfh_bfp_decomp`` (12,833 cells)
-- ``gfh_dl_beamformer`` (114,431 cells)
-- ``gfh_ul_combiner`` (116,214 cells)
-- ``gfh_playout`` (21,959 cells)
-- ``gfh_egress`` (25,922 cells)
-- ``gfh_tx_sched`` (28,347 cells)
+- ``gfh_dl_beamformer`` (112,532 cells)
+- ``gfh_ul_combiner`` (114,977 cells)
+- ``gfh_playout`` (22,302 cells)
+- ``gfh_egress`` (25,384 cells)
+- ``gfh_tx_sched`` (28,474 cells)
 
 They carry the downlink from the MAC through the decompressor, and from the play-out scheduler through
 the beamformer to the radio, and the uplink from the radio through the combiner and from the transmit
@@ -123,45 +109,45 @@ make rule, so a parallel make verilated the beamformer twice and compiled it whi
 rewrote it, and the compiler stopped with a bus error. ``syn/gate.mk`` therefore lets the first
 Verilator call only write the makefiles, rewrites the rule with grouped targets and then runs make
 itself. ``JOBS`` sets how many blocks are verilated and compiled at once, and each Verilator run
-takes about 3 GB, so the runs below used ``JOBS=2``.
+takes about 3 GB.
+
+The two builds on commit 758dfac ran through the ``gate-test`` target of ``syn/gate.mk``, each in
+its own folder, for example ``make -f syn/gate.mk JOBS=2 GATE_DIR=build/gate_bf
+GATE_UNITS="gfh_dl_beamformer gfh_ul_combiner" gate-test``. Both tests ran on the seeds of
+``dv/tb/tests.list`` (11 and 31) and simulated 189 us and 257 us.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Netlists
-     - Result
-     - Simulated time
-     - Processor time
-     - Wall time
-   * - ``dl_basic``, seed 11
-     - nine units, RTL of f0e1d72
-     - passes
-     - 189 us
-     - 157.0 s
-     - 2 min 37 s
-   * - ``ul_basic``, seed 31
-     - nine units, RTL of f0e1d72
-     - passes
-     - 257 us
-     - 204.2 s
-     - 3 min 24 s
+   * - Netlists
+     - ``dl_basic``
+     - ``ul_basic``
+     - Build time
+     - Peak memory of the build
+   * - ``gfh_dl_beamformer``, ``gfh_ul_combiner``
+     - passes (146.0 s)
+     - passes (157.0 s)
+     - 15 min 46 s on two jobs
+     - 2.9 GB
+   * - ``gfh_tx_sched``, ``gfh_egress``, ``gfh_ul_capture``
+     - passes (31.3 s)
+     - passes (47.6 s)
+     - 12 min 31 s on one job
+     - 2.3 GB
 
-The build took 30 min 51 s on one job from an empty folder, with at most 3.5 GB in one process. The
-two tests then ran one after another, so ``make gate-test`` took 37 min 55 s in all. On the RTL of
-commit 4dc6cfd the same tests took 155.0 s and 231.4 s of processor time, and the build took
-21 min 56 s on two jobs with at most 3.9 GB in one process. Wall times are from a shared machine with other builds beside them.
+Test times are processor time. Build times are wall time on a machine shared with two detailed routes
+and other builds, and peak memory is that of the largest single process of the block builds. In
+``ul_basic`` the transmit scheduler and egress netlists sent 6 frames to the MAC model. No fault was
+found.
 
-The other six units
--------------------
+Earlier runs
+------------
 
-The six units that the default build keeps as RTL ran as netlists in four more builds, each with
-``GATE_UNITS`` set to one unit or one pair and the other units as RTL. Each build ran ``dl_basic``
-and ``ul_basic`` on their seeds through the ``gate-test`` target of ``syn/gate.mk`` (for example
-``make -f syn/gate.mk JOBS=2 GATE_UNITS="gfh_dl_jb" gate-test``). The netlists come from ``make
-synth`` on the commit given, which is also the commit of the RTL around them. The section tables, jitter buffer and weight stores gave the cells and slacks of
-the synthesis note again. The UL capture, which has since taken the MTU and the tag setting at each
-capture start, gave 108,562 cells and 457.3 ps of setup slack.
+With the nine default units as netlists, both tests passed on the RTL of commit f0e1d72 (157.0 s and
+204.2 s of processor time, a build of 30 min 51 s on one job), and before that on commits 4dc6cfd,
+55fd50c and, with seven units, 5ef33b0. The beamformer and combiner alone passed on commit 55fd50c,
+the first gate-level runs of the Booth multiplier of ``gfh_cmac``. The six units outside the default
+list passed both tests in four builds of one unit or pair each.
 
 .. list-table::
    :header-rows: 1
@@ -197,14 +183,11 @@ capture start, gave 108,562 cells and 457.3 ps of setup slack.
      - 7 min 35 s
      - 2.1 GB
 
-Test times are processor time. Build times are wall time on a machine shared with layout runs and
-other builds, and peak memory is that of the largest single process. The jitter
-buffer build needed 7.5 GB in one process, far more than the other blocks, so it should not run
-beside another large build. Both tests write random weights and commit them before the first slot,
-so the weight store netlists took APB writes, a commit and the reads of the beamformer and combiner.
-The RTL of commit e1efc61 has the tag setting in the capture configuration and the beamformer and
-combiner built from chain modules. No fault was found. The X check of the whole
-netlist was not run on these commits.
+The jitter buffer build needed 7.5 GB in one process, far more than the other blocks, so it should
+not run beside another large build. Both tests write random weights and commit them before the first
+slot, so the weight store netlists took APB writes, a commit and the reads of the beamformer and
+combiner. The units of these four builds have the RTL of commit 758dfac, apart from the package bit
+above, while the RTL around them was that of the commit given.
 
 Whole netlist in Verilator
 --------------------------
@@ -275,18 +258,21 @@ edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
    * - ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``
      - known
 
-The check passes on the netlists of the RTL of commit f0e1d72 (table above), and every control
-output is known after reset. The Icarus build took 3 min 20 s with a peak of 10.8 GB, and the run
-took 2 min 46 s with 3.7 GB. An earlier Icarus build peaked at 11.1 GB, so about 11 GB must be free
-for it. The check also passed on the netlists of the RTL of commit 4dc6cfd.
+The check last passed on the netlists of the RTL of commit f0e1d72, and before that of commit
+4dc6cfd. On commit 758dfac it was not run, because its Icarus build needs about 11 GB (10.8 GB and
+11.1 GB at its last two builds), and two detailed routes beside it left 1 to 4 GB free until the end
+of the session. The run itself took 2 min 46 s with 3.7 GB.
 
 Not run
 -------
 
 - The whole netlist in Verilator (above). Icarus runs it at about one core cycle per second (282 core
   cycles in 4 min 51 s from X), so a top-level test there would take more than a day.
-- No build had all 15 unit netlists under the testbench at once. Every unit has passed both tests
-  as a netlist, nine of them together and the other six in the four builds of "The other six units".
+- No build had all 15 unit netlists under the testbench at once. On commit 758dfac five units ran as
+  netlists in two builds. The other ten last ran as netlists on commits f0e1d72 and 156cc9e ("Earlier
+  runs"), and the CSR block netlist of commit 758dfac, whose RTL changed after commit f0e1d72, has not
+  run in a gate-level test.
+- The X check of the whole netlist on commit 758dfac ("X check").
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
 - No timing was simulated. The netlists have no delays, and no SDF was annotated.
 - The X check covers the start from power-up only, with both resets together.

@@ -392,7 +392,9 @@ netlists of ``make synth``, and runs outside CI.
 The figures of every pair go to ``top_timing.txt`` and the worst setup and hold path of every pair to
 ``top_paths.txt``, in ``build/synth/gfh_top_glue/reports/asap7/gfh_top_glue/base/``. The run below is
 on commit f0e1d72, with the glue synthesized again on that commit (3,497 cells) and the unit netlists
-of the table above. It took 25 min 46 s on one job, with at most 6.8 GB, and linked 1,186,644 cells
+of that time. The beamformer, combiner, transmit scheduler, egress, UL capture and CSR block have new
+netlists since, and ``make sta-top`` has not been run on the netlists of commit 758dfac, so the
+crossings of these six units below are those of their older netlists. The run took 25 min 46 s on one job, with at most 6.8 GB, and linked 1,186,644 cells
 once buffered. Three earlier runs also met every crossing. On commit 4dc6cfd the closest crossing was
 the same as below at 128.5 ps, and on commit 97098bb at 77.3 ps. On the unit netlists of commit
 ab65dc8, before the new multiplier of the beamformer and combiner, the worst setup slack of the linked
