@@ -65,10 +65,10 @@ and both weight stores come from commit 156cc9e, whose files of these units are 
    * - X check
      - glue and all 15 unit runs
      - none
-     - not run
+     - passes
 
 The default build of nine units was not run on this commit. It last passed both tests on the RTL of
-commit f0e1d72, where the X check also passed, and the earlier runs are listed in "Earlier runs".
+commit f0e1d72, and the earlier runs are listed in "Earlier runs".
 
 Top-level tests
 ---------------
@@ -258,10 +258,10 @@ edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
    * - ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``
      - known
 
-The check last passed on the netlists of the RTL of commit f0e1d72, and before that of commit
-4dc6cfd. On commit 758dfac it was not run, because its Icarus build needs about 11 GB (10.8 GB and
-11.1 GB at its last two builds), and two detailed routes beside it left 1 to 4 GB free until the end
-of the session. The run itself took 2 min 46 s with 3.7 GB.
+The check passes on the netlists of commit 758dfac (table above), and every control output is known
+after reset. The Icarus build took 3 min 35 s with a peak of 10.9 GB, and the run took 3 min 18 s
+with 3.7 GB, so about 11 GB must be free for the build. It also passed on the netlists of the RTL of
+commits f0e1d72 and 4dc6cfd.
 
 Not run
 -------
@@ -271,8 +271,7 @@ Not run
 - No build had all 15 unit netlists under the testbench at once. On commit 758dfac five units ran as
   netlists in two builds. The other ten last ran as netlists on commits f0e1d72 and 156cc9e ("Earlier
   runs"), and the CSR block netlist of commit 758dfac, whose RTL changed after commit f0e1d72, has not
-  run in a gate-level test.
-- The X check of the whole netlist on commit 758dfac ("X check").
+  run in a top-level test.
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
 - No timing was simulated. The netlists have no delays, and no SDF was annotated.
 - The X check covers the start from power-up only, with both resets together.
