@@ -378,6 +378,46 @@ Tests
        the hold. A U-plane PRB of m + 6 that arrives while m is still read from the ring counts
        ``EARLY`` and its PRB ``MISSING``, and one sent once m has left radio TX plays.
      - play-out head while a symbol started before a step is still read ("U-plane reception")
+   * - ``dl_head_pop_race``
+     - Carrier 0 alone at 273 PRBs and one layer. For slot x, U-plane of PRBs 0 to 199 of symbol
+       1 arrives, then a 14-symbol section of 200 PRBs, 13 one-symbol sections over PRBs 200 to
+       272 of every symbol but 1, a one-symbol section on symbol 2 that overlaps the first and a
+       target over PRBs 200 to 272 of symbol 1, back to back on the 640-cycle grid. A PPS edge at
+       a fixed cycle after the frames steps time forward, so symbol 0 is passed over and symbol
+       1, the new head, starts at its play-out start S. The target is due in T, 3 cycles before
+       ``o_irq`` rises for the overlap, after the hold that follows the step. S comes from a ``TIME_CYCLE`` read after the step. A calibration round with S far
+       after T gives T, and the other rounds place the step so that T - S runs from -3 to 4, and
+       once 60. A target with S <= T - 2 must be rejected as ``DL_REJ_LATE`` and any other
+       accepted, with its PRBs, which have no U-plane, in ``MISSING``. Symbol 1 plays the 200 PRBs
+       and zeros above them, with its first beat the same number of cycles after S in every
+       round, and ``MISSING`` counts the busy sections in symbol 0 and symbols 2 to 13.
+     - play-out head against a queued DL section without a passed-over first symbol ("Play-out
+       head against a queued DL section")
+   * - ``sect_queue_full_lanes``
+     - Carrier 0 at 273 PRBs and 2 layers. A section of layer 0 over symbols 1 to 13, then 400
+       sections over the same PRBs and symbols, back to back with no idle cycle, so the record
+       queue of layer 0 fills. After every 4 of them comes a DL section of layer 1, a UL section
+       of layer 1 or a DL U-plane frame of layer 1. Each flood section is counted once, as
+       ``CPLANE_DROP`` or ``DL_REJ_OVERLAP``, and some as drops. No frame is lost at the ingress,
+       every section of the other lanes is accepted, and every other counter follows the model.
+       Once the queue has drained, a section of layer 0 on symbol 0 is accepted. Symbols 0 and 1
+       play exactly, and the UL sections leave as 20 exact packets.
+     - a full record queue drops its own sections and holds up no other lane ("Sections")
+   * - ``car_slot_edge``
+     - Carrier 0 alone at 273 PRBs and one layer. In five rounds, a ``CAR_CFG0`` write takes 8
+       PRBs off the carrier with ``PREADY`` 2 or 1 cycles before the strobe of symbol 0 of slot s
+       + 1, in that cycle, a cycle after it, or long before. Sections of symbol 0 of s + 2, one
+       over the PRBs that both sizes hold and one over the 8 cut PRBs, arrive in s + 1 with their
+       U-plane. A write in slot s applies to s + 2, so the second section and its U-plane are
+       malformed and symbol 0 plays the new size. A write in s + 1 leaves s + 2 at the old size.
+       The model, told the slot of the write by that rule, must agree on every counter and on
+       radio TX. A ``STATUS`` read or a second write then takes the pending state one cycle
+       before or in the first cycle after the strobe that ends the change, or a cycle later. The
+       read shows ``CAR_PENDING`` and the write ends with ``PSLVERR`` and reason 14 exactly when
+       the sample comes before that first cycle. Forward steps skip the idle parts of each round
+       and never pass the slot that ends a change.
+     - slot of a carrier change at the slot boundary, and the end of a pending change
+       ("Configuration changes")
    * - ``ul_basic``
      - UL C-plane through the MAC, UL weights committed, capture and 6 packets compared with the
        model.

@@ -215,6 +215,7 @@ module tb_top;
   gfh_tb_tests_capture_step u_tests_capture_step ();
   gfh_tb_tests_ul_step_frames u_tests_ul_step_frames ();
   gfh_tb_tests_reset_ports u_tests_reset_ports ();
+  gfh_tb_tests_sect_timing u_tests_sect_timing ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -373,6 +374,9 @@ module tb_top;
       "ul_step_first_beat": u_tests_capture_step.ul_step_first_beat();
       "ul_unfit_drop": u_tests_capture_step.ul_unfit_drop();
       "ul_step_frames": u_tests_ul_step_frames.ul_step_frames();
+      "sect_queue_full_lanes": u_tests_sect_timing.sect_queue_full_lanes();
+      "dl_head_pop_race": u_tests_sect_timing.dl_head_pop_race();
+      "car_slot_edge": u_tests_sect_timing.car_slot_edge();
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();
