@@ -394,14 +394,15 @@ Tests
      - play-out head against a queued DL section without a passed-over first symbol ("Play-out
        head against a queued DL section")
    * - ``sect_queue_full_lanes``
-     - Carrier 0 at 273 PRBs and 2 layers. A section of layer 0 over symbols 1 to 13, then 400
+     - Carrier 0 at 273 PRBs and 2 layers. A full-band 14-symbol section of layer 0, then 1,360
        sections over the same PRBs and symbols, back to back with no idle cycle, so the record
-       queue of layer 0 fills. After every 4 of them comes a DL section of layer 1, a UL section
-       of layer 1 or a DL U-plane frame of layer 1. Each flood section is counted once, as
-       ``CPLANE_DROP`` or ``DL_REJ_OVERLAP``, and some as drops. No frame is lost at the ingress,
-       every section of the other lanes is accepted, and every other counter follows the model.
-       Once the queue has drained, a section of layer 0 on symbol 0 is accepted. Symbols 0 and 1
-       play exactly, and the UL sections leave as 20 exact packets.
+       queue of layer 0 fills after about 550 of them. From the 560th on, every 8 of them are
+       followed by a DL section of layer 1, a UL section of layer 1 or a DL U-plane frame of layer
+       1. Each flood section is counted once, as ``CPLANE_DROP`` or ``DL_REJ_OVERLAP``, and some
+       as drops. No frame is lost at the ingress, every section of the other lanes is accepted,
+       and every other counter follows the model. Symbols 0 and 1 play layer 1 exactly, and the
+       UL sections leave as 20 exact packets. Once the queue has drained, a section of layer 0 in
+       the next slot is accepted and plays.
      - a full record queue drops its own sections and holds up no other lane ("Sections")
    * - ``car_slot_edge``
      - Carrier 0 alone at 273 PRBs and one layer. In five rounds, a ``CAR_CFG0`` write takes 8

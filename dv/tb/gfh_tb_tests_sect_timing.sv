@@ -12,8 +12,12 @@ module gfh_tb_tests_sect_timing;
 
   // Full record queue among other lanes: one DL stream is flooded with full-band sections that
   // overlap an accepted one, and frames of other streams and planes are mixed into the flood.
-  localparam int FLOOD = 400;
-  localparam int MIX_EVERY = 4;  // one frame of another lane after this many flood frames
+  // The table takes such a section in about the time of 1.3 of these frames, so the queue fills
+  // after some 550 of them. From then on the other lanes' frames come among the flood frames, at a
+  // rate that keeps the queue about full.
+  localparam int MIX_FROM = 560;  // flood frames before the first frame of another lane
+  localparam int MIX_EVERY = 8;  // then one frame of another lane after this many flood frames
+  localparam int FLOOD = MIX_FROM + 100 * MIX_EVERY;
   localparam int LANE_SECTIONS = 50;  // DL layer 1, one symbol and 5 PRBs each
   localparam int LANE_PRBS = 5;
   localparam int UL_SECTIONS = 20;  // UL layer 1, one symbol and 6 PRBs each
@@ -22,11 +26,12 @@ module gfh_tb_tests_sect_timing;
   localparam int UPLANE_PRBS = 150;  // layer 1 U-plane, partly outside its sections
   localparam int DRAIN = 8000;
 
-  // Play-out head against a queued DL section: a 14-symbol section of BUSY_PRBS PRBs, one-symbol
-  // sections over the PRBs above it in every symbol but HEAD_SYM, a one-symbol section on
-  // OVERLAP_SYM that overlaps the first and the target on HEAD_SYM over the PRBs above, back to
-  // back for slot x. The busy sections keep the stream busy past the hold of the step. A forward
-  // step passes over symbol 0 and makes HEAD_SYM the head, which starts at its play-out start S.
+  // Play-out head against a queued DL section: a 14-symbol section of BUSY_PRBS PRBs, FILLERS
+  // one-PRB sections above it from OVERLAP_SYM to symbol 13, a one-symbol section on OVERLAP_SYM
+  // that overlaps the first and the target on HEAD_SYM over the PRBs above, back to back for slot
+  // x. The fillers keep the stream busy past the hold of the step, and their first symbol is the
+  // last whose window is open when they arrive. A forward step passes over symbol 0 and makes
+  // HEAD_SYM the head, which starts at its play-out start S.
   localparam int PRB = 273;
   localparam int BUSY_PRBS = 200;
   localparam int TARGET_PRBS = PRB - BUSY_PRBS;
@@ -35,7 +40,8 @@ module gfh_tb_tests_sect_timing;
   localparam int HEAD_BEAM = 17;  // committed by the setup of the step-head tests
   localparam int HEAD_ROUND_LEAD = 68000;  // forward step of a round, before air(x)
   localparam int HEAD_SEND_LEAD = 31000;  // U-plane then C-plane, before air(x)
-  localparam int HEAD_EDGE_AFTER = 320;  // PPS edge after the C-plane frames are queued
+  localparam int FILLERS = 60;
+  localparam int HEAD_EDGE_AFTER = 900;  // PPS edge after the C-plane frames are queued
   // A target's last MAC beat comes at least this long before the edge, so its arrival time is
   // taken before the step.
   localparam int ARRIVAL_GUARD = 20;
@@ -83,13 +89,13 @@ module gfh_tb_tests_sect_timing;
   endtask
 
   // FULL RECORD QUEUE AMONG OTHER LANES
-  // Carrier 0 at 273 PRBs and 2 layers. Layer 0 gets a section over symbols 1 to 13 and then FLOOD
+  // Carrier 0 at 273 PRBs and 2 layers. Layer 0 gets a full-band 14-symbol section and then FLOOD
   // sections over the same PRBs and symbols, back to back with no idle cycle, which fill its record
-  // queue. Every MIX_EVERY flood frames a frame of another lane follows: a DL section of layer 1,
-  // a UL section of layer 1 or DL U-plane of layer 1. A section that finds its queue full is
-  // dropped and counted, never held, so the other lanes and the ingress go on. Every flood section
-  // is counted once, as a C-plane drop or an overlap, and every section of another lane is taken.
-  // Once the flood has drained, a section on symbol 0 of layer 0 is accepted.
+  // queue. Once it is full, a frame of another lane follows every MIX_EVERY flood frames: a DL
+  // section of layer 1, a UL section of layer 1 or DL U-plane of layer 1. A section that finds its
+  // queue full is dropped and counted, never held, so the other lanes and the ingress go on. Every
+  // flood section is counted once, as a C-plane drop or an overlap, and every section of another
+  // lane is taken. Once the flood has drained, a section of layer 0 is accepted and plays.
   task automatic sect_queue_full_lanes();
     int slot;
     int first;
@@ -101,7 +107,7 @@ module gfh_tb_tests_sect_timing;
     longint overlaps;
     longint value;
     /*verilator no_inline_task*/
-    watchdog_cycles = 900_000;
+    watchdog_cycles = 1_000_000;
     slot = 4400;
     first = slot * 14 + 1;
     tb_top.u_env.power_on();
@@ -121,39 +127,38 @@ module gfh_tb_tests_sect_timing;
     tb_top.u_mac.rx_wire_pacing = 0;
 
     // The held section, then the flood with the other lanes mixed in
-    tb_top.u_env.send_cplane(M_DL, 0, 0, slot, 1, 13, 1, 0, PRB, DL_BEAM);
+    tb_top.u_env.send_cplane(M_DL, 0, 0, slot, 0, 14, 1, 0, PRB, DL_BEAM);
     lane = 0;
     ul_next = 0;
     up_next = 0;
     mixed = 0;
     for (int k = 0; k < FLOOD; k++) begin
-      tb_top.u_env.send_cplane(M_DL, 0, 0, slot, 1, 13, 2 + k, 0, PRB, DL_BEAM);
-      if (k % MIX_EVERY != MIX_EVERY - 1) continue;
-      case (mixed % 3)
-        0: begin
-          if (lane < LANE_SECTIONS) begin
-            tb_top.u_env.send_cplane(M_DL, 0, 1, slot, lane % 2, 1, 100 + lane,
-                                     LANE_PRBS * (lane / 2), LANE_PRBS, DL_BEAM + 2);
-            lane++;
-          end
+      tb_top.u_env.send_cplane(M_DL, 0, 0, slot, 0, 14, 2 + k, 0, PRB, DL_BEAM);
+      if (k < MIX_FROM || k % MIX_EVERY != MIX_EVERY - 1) continue;
+
+      // The three other lanes in turn, skipping one that has sent all of its frames
+      for (int tries = 0; tries < 3; tries++) begin
+        int kind;
+        kind = (mixed + tries) % 3;
+        if (kind == 0 && lane < LANE_SECTIONS) begin
+          tb_top.u_env.send_cplane(M_DL, 0, 1, slot, lane % 2, 1, 100 + lane,
+                                   LANE_PRBS * (lane / 2), LANE_PRBS, DL_BEAM + 2);
+          lane++;
+          break;
         end
-        1: begin
-          if (ul_next < UL_SECTIONS) begin
-            tb_top.u_env.send_cplane(M_UL, 0, 1, slot, 1, 1, 200 + ul_next, UL_PRBS * ul_next,
-                                     UL_PRBS, UL_BEAM);
-            ul_next++;
-          end
+        if (kind == 1 && ul_next < UL_SECTIONS) begin
+          tb_top.u_env.send_cplane(M_UL, 0, 1, slot, 1, 1, 200 + ul_next, UL_PRBS * ul_next,
+                                   UL_PRBS, UL_BEAM);
+          ul_next++;
+          break;
         end
-        default: begin
-          if (up_next < 2 * UPLANE_PRBS / UPLANE_CHUNK) begin
-            int sym;
-            sym = up_next % 2;
-            tb_top.u_env.send_uplane(0, 1, slot * 14 + sym, UPLANE_CHUNK * (up_next / 2),
-                                     UPLANE_CHUNK);
-            up_next++;
-          end
+        if (kind == 2 && up_next < 2 * UPLANE_PRBS / UPLANE_CHUNK) begin
+          tb_top.u_env.send_uplane(0, 1, slot * 14 + up_next % 2, UPLANE_CHUNK * (up_next / 2),
+                                   UPLANE_CHUNK);
+          up_next++;
+          break;
         end
-      endcase
+      end
       mixed++;
     end
     if (lane != LANE_SECTIONS || ul_next != UL_SECTIONS || up_next != 2 * UPLANE_PRBS / UPLANE_CHUNK)
@@ -176,19 +181,20 @@ module gfh_tb_tests_sect_timing;
     tb_top.u_env.expect_counter(C_UL_CPLANE_DROP, 0, "UL C-plane drop during the flood");
     check_model_except(C_CPLANE_DROP, C_DL_REJ_OVERLAP, "after the flood");
 
-    // The drained queue takes a section again
-    tb_top.u_env.send_cplane(M_DL, 0, 0, slot, 0, 1, 900, 0, PRB, DL_BEAM);
-    tb_top.u_tests_dl.send_symbol(slot * 14, 1, PRB, 91);
-    tb_top.u_env.send_uplane(0, 0, first, 0, PRB);
-    tb_top.u_env.wait_rx_idle();
-    check_model_except(C_CPLANE_DROP, C_DL_REJ_OVERLAP, "after the section that follows the flood");
-
-    // Symbols 0 and 1 play exactly, the rest of the slot counts the held section missing
+    // Symbols 0 and 1 play layer 1 exactly, and layer 0's section counts missing in every symbol
     tb_top.u_env.wait_played(slot * 14 + 13);
     if (tb_top.u_phy.dl_nonzero_packets < 2) tb_fail("the slot played no signal");
     tb_top.u_env.counter(C_DL_STREAM + CD_MISSING, value);
-    if (value != 12 * PRB)
-      tb_fail($sformatf("stream 0 missing %0d PRBs, expected %0d", value, 12 * PRB));
+    if (value != 14 * PRB)
+      tb_fail($sformatf("stream 0 missing %0d PRBs, expected %0d", value, 14 * PRB));
+
+    // The drained queue takes a section again, which plays
+    tb_top.u_tests_dl.wait_open((slot + 1) * 14);
+    tb_top.u_env.send_cplane(M_DL, 0, 0, slot + 1, 0, 1, 900, 0, PRB, DL_BEAM);
+    tb_top.u_tests_dl.send_symbol((slot + 1) * 14, 1, PRB, 91);
+    tb_top.u_env.wait_rx_idle();
+    tb_top.u_env.wait_played((slot + 1) * 14);
+
     // Layer 1's UL sections left long before, exact by the MAC scoreboard, and nothing dropped
     if (tb_top.u_mac.tx_frames != gfh_dpi_ul_packets(1) || tb_top.u_mac.tx_next_index[1] !=
         gfh_dpi_ul_packets(1))
@@ -299,11 +305,9 @@ module gfh_tb_tests_sect_timing;
     tb_top.u_tests_step_head.arm_rise(what);
 
     busy.push_back(tb_top.u_env.cplane_frame(M_DL, 0, 0, x, 0, 14, 1, 0, BUSY_PRBS, HEAD_BEAM));
-    busy.push_back(tb_top.u_env.cplane_frame(M_DL, 0, 0, x, 0, 1, 4, BUSY_PRBS, TARGET_PRBS,
-                                             HEAD_BEAM));
-    for (int k = OVERLAP_SYM; k < 14; k++)
-      busy.push_back(tb_top.u_env.cplane_frame(M_DL, 0, 0, x, k, 1, 3 + k, BUSY_PRBS,
-                                               TARGET_PRBS, HEAD_BEAM));
+    for (int i = 0; i < FILLERS; i++)
+      busy.push_back(tb_top.u_env.cplane_frame(M_DL, 0, 0, x, OVERLAP_SYM, 14 - OVERLAP_SYM,
+                                               10 + i, BUSY_PRBS + i, 1, HEAD_BEAM));
     overlap = tb_top.u_env.cplane_frame(M_DL, 0, 0, x, OVERLAP_SYM, 1, 2, 0, 4, HEAD_BEAM);
     target = tb_top.u_env.cplane_frame(M_DL, 0, 0, x, HEAD_SYM, 1, 3, BUSY_PRBS, TARGET_PRBS,
                                        HEAD_BEAM);
@@ -330,6 +334,16 @@ module gfh_tb_tests_sect_timing;
       @(posedge tb_top.clk);
     end
     take_cyc = tb_top.u_tests_step_head.rise_cyc - 3;
+    read_counts(closing);
+    tb_info($sformatf(
+            "%s: o_irq rose %0d cycles after the frames were queued, the target's last MAC beat %0d after, with %0d late, %0d slot and %0d overlap rejections",
+            what,
+            tb_top.u_tests_step_head.rise_cyc - push_cyc,
+            target.last_cyc - push_cyc,
+            closing.rej_late - opening.rej_late,
+            closing.rej_slot - opening.rej_slot,
+            closing.rej_overlap - opening.rej_overlap
+            ));
     if (!tb_top.u_tests_step_head.pps_step) tb_fail({what, ": step not seen by the testbench"});
     if (target.last_cyc == 0 || target.last_cyc + ARRIVAL_GUARD > edge_cyc)
       tb_fail({what, ": the target arrived too close to the step"});
@@ -414,7 +428,7 @@ module gfh_tb_tests_sect_timing;
                                           ));
     // Symbol 0 passed over and symbols 2 to 13 without U-plane count the busy sections, and an
     // accepted target counts all of its PRBs, played as zero or not
-    expected_missing = 13 * PRB + (rejected ? 0 : TARGET_PRBS);
+    expected_missing = 13 * BUSY_PRBS + (14 - OVERLAP_SYM) * FILLERS + (rejected ? 0 : TARGET_PRBS);
     if (closing.missing - opening.missing != expected_missing)
       tb_top.u_tests_step_head.round_fail(what, $sformatf(
                                           "MISSING of stream 0 rose by %0d, expected %0d",
