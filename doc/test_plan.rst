@@ -380,9 +380,10 @@ Tests
      - play-out head while a symbol started before a step is still read ("U-plane reception")
    * - ``dl_head_pop_race``
      - Carrier 0 alone at 273 PRBs and one layer. For slot x, U-plane of PRBs 0 to 199 of symbol
-       1 arrives, then a 14-symbol section of 200 PRBs, 13 one-symbol sections over PRBs 200 to
-       272 of every symbol but 1, a one-symbol section on symbol 2 that overlaps the first and a
-       target over PRBs 200 to 272 of symbol 1, back to back on the 640-cycle grid. A PPS edge at
+       1 arrives, then a 14-symbol section of 200 PRBs, 60 one-PRB sections over PRBs 200 to 259
+       of symbols 2 to 13, which keep the stream busy, a one-symbol section on symbol 2 that
+       overlaps the first and a target over PRBs 200 to 272 of symbol 1, back to back on the
+       640-cycle grid. A PPS edge at
        a fixed cycle after the frames steps time forward, so symbol 0 is passed over and symbol
        1, the new head, starts at its play-out start S. The target is due in T, 3 cycles before
        ``o_irq`` rises for the overlap, after the hold that follows the step. S comes from a ``TIME_CYCLE`` read after the step. A calibration round with S far
@@ -390,7 +391,8 @@ Tests
        once 60. A target with S <= T - 2 must be rejected as ``DL_REJ_LATE`` and any other
        accepted, with its PRBs, which have no U-plane, in ``MISSING``. Symbol 1 plays the 200 PRBs
        and zeros above them, with its first beat the same number of cycles after S in every
-       round, and ``MISSING`` counts the busy sections in symbol 0 and symbols 2 to 13.
+       round, and ``MISSING`` counts the 200 PRBs in symbol 0 and every allocated PRB of symbols 2
+       to 13.
      - play-out head against a queued DL section without a passed-over first symbol ("Play-out
        head against a queued DL section")
    * - ``sect_queue_full_lanes``
