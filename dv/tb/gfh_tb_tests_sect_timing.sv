@@ -58,6 +58,7 @@ module gfh_tb_tests_sect_timing;
   int take_rel = -1;  // target due to leave its queue, after the first C-plane frame is queued
   int last_rel = -1;  // target's last MAC beat, after the first C-plane frame is queued
   int first_beat_lat = -1;  // head start to its first radio TX beat, from the calibration round
+  int s_error = 0;  // S less its plan, from the last round; the next plan takes it off
   int rounds_at[int];
 
   typedef struct {
@@ -314,7 +315,7 @@ module gfh_tb_tests_sect_timing;
     push_cyc = tb_top.u_tests_step_head.grid_cycle();
     edge_cyc = push_cyc + HEAD_EDGE_AFTER;
     n_cyc = edge_cyc + tb_top.u_tests_step_head.step_latency - 1;
-    s_plan = calibrate ? n_cyc + CAL_S_AFTER_N : push_cyc + take_rel - offset;
+    s_plan = calibrate ? n_cyc + CAL_S_AFTER_N : push_cyc + take_rel - offset - s_error;
     land = tadd(start_pos, P - (s_plan - 4 - edge_cyc));
     pos_tod(land, 0, sec, ns);
     fork
@@ -329,6 +330,7 @@ module gfh_tb_tests_sect_timing;
     tb_top.u_env.wait_cycles(n_cyc + 20 - cyc_now());
     dut_time(at_cyc, at_pos);
     s_cyc = at_cyc + tdiff(start_pos, at_pos) + 4;
+    s_error = int'(s_cyc - s_plan);
     while (tb_top.u_tests_step_head.rise_cyc < 0) begin
       if (cyc_now() > push_cyc + RISE_WAIT) tb_fail({what, ": o_irq never rose for the overlap"});
       @(posedge tb_top.clk);
