@@ -192,6 +192,8 @@ module gfh_tb_phy
   int ul_last_captured = -1;
   int ul_discarded;
   bit ul_busy;
+  int ul_stretch_sym = -1;  // this symbol's last PRB waits for the next strobe
+  int ul_stretch_trim = 0;
   longint ul_last_beat_cyc[int];  // per captured symbol, the cycle its last beat was taken
 
   initial begin
@@ -248,6 +250,14 @@ module gfh_tb_phy
       if (cfg.prb == 0) continue;
       taken = 0;
       for (int b = 0; b < cfg.prb * BEATS_PER_PRB; b++) begin
+        if (sym_idx == ul_stretch_sym && b == (cfg.prb - 1) * BEATS_PER_PRB) begin
+          longint stretch_strobe;
+          o_rrx_tvalid <= 1'b0;
+          do @(posedge i_clk); while (i_sym_strobe !== 1'b1);
+          stretch_strobe = cyc_now() - 1;
+          while (cyc_now() < stretch_strobe + ul_latency - BEATS_PER_PRB - ul_stretch_trim)
+            @(posedge i_clk);
+        end
         while (ul_gaps && $urandom_range(
             7, 0
         ) == 0) begin

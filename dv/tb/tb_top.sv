@@ -216,6 +216,7 @@ module tb_top;
   gfh_tb_tests_ul_step_frames u_tests_ul_step_frames ();
   gfh_tb_tests_reset_ports u_tests_reset_ports ();
   gfh_tb_tests_sect_timing u_tests_sect_timing ();
+  gfh_tb_tests_rx_gap u_tests_rx_gap ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -325,6 +326,8 @@ module tb_top;
       "dl_sect_overlap_later": u_tests_mut.dl_sect_overlap_later();
       // uplink
       "ul_basic": u_tests_ul.ul_basic();
+      "ul_rx_back_to_back": u_tests_rx_gap.ul_rx_back_to_back();
+      "ul_bucket_pending_car": u_tests_rx_gap.ul_bucket_pending_car();
       "ul_commit_first_symbol": u_tests_ul.ul_commit_first_symbol();
       "ul_seq_wrap": u_tests_ul.ul_seq_wrap();
       "ul_shaper": u_tests_ul.ul_shaper();
