@@ -451,6 +451,21 @@ Tests
        window, exact, with no drop. The time from each symbol's last RE on radio RX to the end of its
        last frame on MAC TX is printed and must stay within 30 us.
      - both carriers, uplink completion
+   * - ``ul_rx_back_to_back``
+     - Carrier 0 alone at 8 PRBs, 2 layers and 9 bits, with UL sections on PRBs 0 to 7 of 6
+       symbols. The PHY holds back the last PRB of each of the first 5 symbols, so that its
+       ``tlast`` comes 0, 10, 20, 30 and 45 idle cycles before the first beat of the next symbol.
+       The gaps seen on radio RX are checked, and all 18 frames must be exact with the model.
+     - next radio RX packet of a carrier right after its ``tlast`` ("Radio ports")
+   * - ``ul_rx_back_to_back_two_carriers``
+     - Carrier 0 as in ``ul_rx_back_to_back`` and carrier 1 at 1 PRB and 1 layer, with the next
+       symbol 20 cycles after its strobe. Carrier 0's last PRB is held back so that carrier 1's
+       packet ends 0, 5 and 20 idle cycles before carrier 0's next packet, which then starts 25, 30
+       and 45 cycles after carrier 0's own ``tlast``. In a fourth symbol carrier 1's packet is held
+       back and ends right before carrier 0's next one. All held packets start in their own symbol
+       period, and all 20 frames must be exact with the model.
+     - next radio RX packet of a carrier with the other carrier's packet between them ("Radio
+       ports")
    * - ``ul_small_frames``
      - The sectioning of ``dl_small_frames`` as 64 UL sections of 14 symbols per stream, with the
        bring-up windows and shaper and both carriers at full allocation on radio RX, so every symbol
@@ -727,6 +742,14 @@ Tests
        for tokens. It must be dropped within 300 cycles, counted as the model says.
      - interface specification "Packets" and "Where requests meet" (bucket below a waiting frame),
        ``BUCKET`` in whole beats
+   * - ``ul_bucket_pending_car``
+     - Carrier 0 at 60 PRBs, 1 layer and 9 bits. In slot s_w ``CAR_CFG0`` is written with 16 bits
+       and then ``SHAPER_BUCKET`` with 1,472 bytes, which the check accepts against the written
+       width. A 60-PRB section in the last symbol of slot s_w + 1, still captured at 9 bits, makes
+       a 53-PRB packet of 1,514 bytes (1,520 in whole beats) and one of 7 PRBs. The first is
+       dropped at its grant and the second leaves exact, so ``TX_DROP_GRANT`` is 1 and the model
+       agrees.
+     - bucket accepted while a carrier change is pending ("Packets")
    * - ``ul_vlan_change``
      - Both carriers at 273 PRBs, 1 layer and 9 bits with a full-band section over 13 symbols, and
        a 3,700 Mb/s shaper with a 1,600-byte bucket, so that carrier 0's packets still wait for
@@ -1450,13 +1473,14 @@ means that no top-level test checks the item, and the last column then says what
      - ``make test``, unit ``comb``. ``make synth`` misses setup by 24.4 ps
    * - UL capture and compressor: 2-symbol buffer, per-PRB exponent search
      - ``ul_basic``, ``ul_two_carriers``, ``ul_width_change``, ``ul_jumbo``, ``ul_frame_wrap``,
-       ``car_widths``, ``car_widths_16``, ``ul_step_first_beat``, ``ul_unfit_drop``
+       ``car_widths``, ``car_widths_16``, ``ul_step_first_beat``, ``ul_unfit_drop``,
+       ``ul_rx_back_to_back``, ``ul_rx_back_to_back_two_carriers``
      - ``make test``, unit ``comp`` at every width
    * - Transmit scheduler: EDF across streams and sections, MTU split, shaper, late packets dropped
        and counted
      - ``ul_two_carriers``, ``ul_mtu_split``, ``ul_jumbo``, ``ul_shaper``, ``ul_window_drop``,
        ``ul_mac_stall``, ``ul_small_stall``, ``cov_ul_stall_drops``, ``ul_edf_order``,
-       ``ul_bucket_oversize``
+       ``ul_bucket_oversize``, ``ul_bucket_pending_car``
      - ``make test``. EDF order across streams is checked by the MAC model in every test: no UL
        frame follows one of a later symbol. Every packet of symbol n is captured before any of
        symbol n + 1 and has the earlier deadline, and the egress store releases frames in order.

@@ -192,8 +192,10 @@ module gfh_tb_phy
   int ul_last_captured = -1;
   int ul_discarded;
   bit ul_busy;
-  int ul_stretch_sym = -1;  // this symbol's last PRB waits for the next strobe
-  int ul_stretch_trim = 0;
+  // Per symbol, the carrier whose last PRB is held back and the idle cycles that then remain
+  // before the next symbol's first beat
+  int ul_stretch_car[int];
+  int ul_stretch_trim[int];
   longint ul_last_beat_cyc[int];  // per captured symbol, the cycle its last beat was taken
 
   initial begin
@@ -237,7 +239,10 @@ module gfh_tb_phy
     car_t cfg;
     /*verilator no_inline_task*/
     while (cyc_now() < strobe_cyc + ul_latency) @(posedge i_clk);
-    while (ul_busy) @(posedge i_clk);
+
+    // After a held symbol, start in the cycle in which it frees the port, with no idle cycle
+    if (ul_stretch_car.exists(sym_wrap(sym_idx - 1))) wait (!ul_busy);
+    else while (ul_busy) @(posedge i_clk);
     ul_busy = 1;
     if (mapped_sym < 0) mapped_sym = sym_idx;
 
@@ -250,13 +255,20 @@ module gfh_tb_phy
       if (cfg.prb == 0) continue;
       taken = 0;
       for (int b = 0; b < cfg.prb * BEATS_PER_PRB; b++) begin
-        if (sym_idx == ul_stretch_sym && b == (cfg.prb - 1) * BEATS_PER_PRB) begin
-          longint stretch_strobe;
+        // The held PRB and the carriers after it end just before the next symbol's first beat
+        if (ul_stretch_car.exists(sym_idx) && ul_stretch_car[sym_idx] == c &&
+            b == (cfg.prb - 1) * BEATS_PER_PRB) begin
+          longint release_cyc;
+          car_t later_cfg;
+          release_cyc = strobe_cyc + tdiff(air_of(sym_wrap(sym_idx + 2)),
+                                           air_of(sym_wrap(sym_idx + 1))) +
+              ul_latency - ul_stretch_trim[sym_idx] - BEATS_PER_PRB;
+          for (int later = c + 1; later < NCARRIER; later++) begin
+            later_cfg = car_at(later, slot_of_sym(mapped_sym));
+            release_cyc -= later_cfg.prb * BEATS_PER_PRB;
+          end
           o_rrx_tvalid <= 1'b0;
-          do @(posedge i_clk); while (i_sym_strobe !== 1'b1);
-          stretch_strobe = cyc_now() - 1;
-          while (cyc_now() < stretch_strobe + ul_latency - BEATS_PER_PRB - ul_stretch_trim)
-            @(posedge i_clk);
+          while (cyc_now() < release_cyc) @(posedge i_clk);
         end
         while (ul_gaps && $urandom_range(
             7, 0

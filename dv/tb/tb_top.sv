@@ -327,6 +327,7 @@ module tb_top;
       // uplink
       "ul_basic": u_tests_ul.ul_basic();
       "ul_rx_back_to_back": u_tests_rx_gap.ul_rx_back_to_back();
+      "ul_rx_back_to_back_two_carriers": u_tests_rx_gap.ul_rx_back_to_back_two_carriers();
       "ul_bucket_pending_car": u_tests_rx_gap.ul_bucket_pending_car();
       "ul_commit_first_symbol": u_tests_ul.ul_commit_first_symbol();
       "ul_seq_wrap": u_tests_ul.ul_seq_wrap();
