@@ -346,6 +346,16 @@ shows that the behaviour holds.
        their inputs and outputs and hold their own skew lines, so the glue has no flop between a
        port and a part. Function, latency and rounding are unchanged.
      - ``bf``, ``comb``, ``dl_basic``, ``ul_basic``, ``full_load``, ``make synth``
+   * - A carrier's next radio RX packet may follow the ``tlast`` of its previous one at once, but the
+       capture decision of the new packet rewrote the carrier's context, write address and progress
+       while the last PRB of the previous symbol was still in the delay line, the combiner and the
+       compressors (about 35 cycles). That PRB, and with a gap of 13 to 26 cycles also PRB 0 of the
+       next symbol, reached the frames wrong.
+     - high
+     - Each beat takes its capture flag and buffer half at delay-line stage 4 and carries them to the
+       buffer. Width and layers are read per carrier and half, and write address and progress are
+       kept per carrier and half, with the transmit scheduler comparing a packet with its own half.
+     - ``ul_rx_back_to_back`` (gaps of 1 to 100 cycles)
    * - The register-file macros of a section lane with their 6 µm halos took more than the core at
        40 % utilization, so the macro placer stopped.
      - low

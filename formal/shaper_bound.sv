@@ -180,24 +180,24 @@ endmodule
 module gfh_shaper_formal
   import gfh_pkg::*;
 (
-    input logic                                    i_clk,
-    input logic                                    i_rst_n,
-    input tb_state_t                               i_tb,
-    input cfg_t                                    i_cfg,
-    input logic                                    i_cap_start,
-    input logic      [      CAR_W-1:0]             i_cap_start_carrier,
-    input sym_idx_t                                i_cap_start_sym,
-    input cap_cfg_t                                i_cap_start_cfg,
-    input logic      [   NCARRIER-1:0][NPRB_W-1:0] i_progress,
-    input sym_idx_t  [   NCARRIER-1:0]             i_progress_sym,
-    input logic                                    i_flush,
-    input ul_sect_t                                i_list_sect,
-    input logic      [            6:0]             i_list_count,
-    input logic                                    i_grant_ready,
-    input logic      [            1:0]             i_departed_beats,
-    input logic                                    i_rel_drop,
-    input logic      [FRAME_LEN_W-1:0]             i_rel_drop_beats,
-    input logic      [  FRAME_LEN_W:0]             i_store_free
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input tb_state_t                    i_tb,
+    input cfg_t                         i_cfg,
+    input logic                         i_cap_start,
+    input logic       [      CAR_W-1:0] i_cap_start_carrier,
+    input sym_idx_t                     i_cap_start_sym,
+    input cap_cfg_t                     i_cap_start_cfg,
+    input half_prbs_t [   NCARRIER-1:0] i_progress,
+    input half_syms_t [   NCARRIER-1:0] i_progress_sym,
+    input logic                         i_flush,
+    input ul_sect_t                     i_list_sect,
+    input logic       [            6:0] i_list_count,
+    input logic                         i_grant_ready,
+    input logic       [            1:0] i_departed_beats,
+    input logic                         i_rel_drop,
+    input logic       [FRAME_LEN_W-1:0] i_rel_drop_beats,
+    input logic       [  FRAME_LEN_W:0] i_store_free
 );
 
   logic                     list_req;

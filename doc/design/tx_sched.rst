@@ -73,8 +73,11 @@ counts as prepared 4 cycles after it last changed. ``a_packet_mtu`` checks every
 the head against k of its own descriptor, and ``a_packet_count`` checks that the packets the copier
 counted run out exactly when the queue empties.
 
-The next packet of stream s (carrier c) is ready when ``i_progress_sym[c]`` differs from its symbol,
-which means capture has moved on to a later symbol, or ``i_progress[c]`` is past its last PRB.
+The next packet of stream s (carrier c) is ready when ``i_progress_sym[c][h]`` differs from its
+symbol n, where h is the parity of n (its capture buffer half), which means capture has moved on to a
+later symbol in that half, or ``i_progress[c][h]`` is past its last PRB. The pair is kept per half
+because the last PRBs of n can still be on their way to the buffer after the capture of n + 1 has
+started.
 
 Selection
 ---------

@@ -54,10 +54,35 @@ the flush, and the section table would already have dropped its slot, so its sec
 neither sent nor counted. Discarding it costs two flops. ``a_no_start_after_step`` checks that no
 capture start leaves in the 3 cycles after a step.
 
-Each carrier-symbol records its capture flag, symbol index, PRB count, layer count and width
-(all from ``car_cfg_for_slot`` for n's slot) in a context register of its carrier. Later stages read
-that register by carrier. Carrier c's next carrier-symbol comes a symbol period later, well after the
-last write of the previous one.
+The decision is written into a context register of the carrier (capture flag, symbol parity and PRB
+count) and, for a captured carrier-symbol, into a context register of the carrier and buffer half
+(layer count and width). All of them come from ``car_cfg_for_slot`` for n's slot.
+
+The radio port needs no gap between packets, so the first beat of carrier c's next packet can follow
+the ``tlast`` of the previous one directly. Its decision then lands while the last PRB of the previous
+carrier-symbol is still in the delay line, and that PRB reaches the buffer about 35 cycles after its
+last beat. We therefore never read the carrier's context after the decision point:
+
+- Each beat takes its capture flag (captured and inside the PRB count) and its symbol parity from the
+  carrier's context as it enters delay-line stage 4 (``TAG_STAGE``). The first beat of a packet sits
+  in stage 3 when its decision is written, so the beats of the previous packet have all passed stage
+  4 by then. The flag and parity travel with the beat to the combiner and on as its user bits.
+- The width (at the combiner input) and the layer count (at the combiner output) are read from the
+  context of the beat's carrier and half.
+- Write address and progress are kept per carrier and half (see "Buffer").
+
+Without a time step, two carrier-symbols of one carrier that use the same half are more than 35
+cycles apart at the port. Carrier-symbol n + 1 of the carrier lies between them, and so does carrier
+0's n + 2 for carrier 1. For carrier 0, n + 1 must start within 4,096 cycles of its strobe, and n + 2
+only after the next strobe, a symbol period (4,384 cycles) later. A forward time step can bring n + 2
+right after the ``tlast`` of n. The step drops every packet of n, so the PRBs of n still on their way
+to the buffer are then counted as stale at the capture start of n + 2 and are not written, which keeps
+them out of the slots and the progress of n + 2. We count the captured PRBs of each carrier and half
+from stage 4 to their last buffer word for this (at most 3).
+
+``a_half_drained`` checks that a capture start finds no PRB of its half on its way unless a step came
+since the half's previous start, and ``a_write_own_symbol`` checks that every buffer write belongs to
+a PRB that entered after its half's last start.
 
 The configuration is sampled once, in the cycle after the first beat, and travels with the capture
 start to the transmit scheduler (``cap_cfg_t``). The MTU (``i_jumbo``) is sampled in the same cycle,
@@ -166,7 +191,8 @@ parity. PRB p of a bank occupies words 6p to 6p + 5. Symbol index parity is the 
 number, because 14 is even.
 
 - The compressors of one carrier write the same word address in their layer banks in the same
-  cycle, 6 words per PRB. A per-carrier address counter restarts at each capture start.
+  cycle, 6 words per PRB. An address counter per carrier and half restarts at each capture start
+  of that half, so the previous symbol of the carrier finishes its writes in the other half.
 - A read request is granted in its own cycle (``o_buf_gnt``) unless the bank is written in that
   cycle. The data follows ``CAPBUF_RD_LAT`` = 2 cycles after the grant. A bank is written in at most
   6 of every 24 cycles.
@@ -183,10 +209,12 @@ Outputs to the scheduler and the tables
      - one-cycle pulse 4 cycles after the first beat of a captured carrier-symbol is presented
    * - ``o_cap_start_cfg``
      - PRB count, layers, width and MTU taken for the carrier-symbol, valid with ``o_cap_start``
-   * - ``o_progress[c]``, ``o_progress_sym[c]``
-     - PRBs of the symbol complete in the buffer. Set to 0 and the new symbol with the capture start,
-       then counted up the cycle after each PRB's last word is written. A PRB is counted 35 cycles
-       after its last beat is presented.
+   * - ``o_progress[c][h]``, ``o_progress_sym[c][h]``
+     - PRBs complete in buffer half h (the symbol parity) and the symbol that owns the half. Set to 0
+       and the new symbol with the capture start, then counted up the cycle after each PRB's last
+       word is written. A PRB is counted 35 cycles after its last beat is presented. The transmit
+       scheduler compares a packet with the pair of its own symbol's half, so the last PRBs of one
+       symbol and the first of the next can be pending together.
    * - ``o_ws_boundary``, ``o_ws_boundary_slot``
      - pulse with the capture start of symbol 0 of a slot, once per slot
    * - ``o_cons_valid``, ``o_cons_slot``
@@ -216,5 +244,6 @@ with the C model at every width, back to back and paced like capture, with full-
 rounding ties and a reset inside a PRB. The rest of the unit has no testbench of its own. The
 top-level tests check it through the ports: ``ul_basic`` the combined and compressed packets,
 ``ul_commit_first_symbol`` the first capture and its boundary, ``ul_width_change`` the width per slot,
-``ul_frame_wrap`` the frame-ID wrap, ``ul_step_backward`` capture after a backward step and
-``reset_core_traffic`` radio RX beats in the first cycle after a reset. Synthesis and timing figures of this unit are in the synthesis note (``make synth``).
+``ul_frame_wrap`` the frame-ID wrap, ``ul_step_backward`` capture after a backward step,
+``reset_core_traffic`` radio RX beats in the first cycle after a reset, and ``ul_rx_back_to_back`` a
+carrier's next packet from 1 to 100 cycles after the ``tlast`` of the previous one. Synthesis and timing figures of this unit are in the synthesis note (``make synth``).

@@ -55,6 +55,7 @@ package gfh_pkg;
 
   localparam int unsigned PRB_W = 9;
   localparam int unsigned NPRB_W = 9;  // PRB count 1..273
+  localparam int unsigned CAP_HALVES = 2;  // UL capture buffer halves, by symbol parity
   localparam int unsigned SC_PER_PRB = 12;
   localparam int unsigned BEAM_W = $clog2(NBEAM);
   localparam int unsigned SECT_ID_W = 12;
@@ -174,6 +175,8 @@ package gfh_pkg;
   typedef logic signed [DTIME_W-1:0] dtime_t;
   typedef logic [SLOT_W-1:0] slot_idx_t;
   typedef logic [SYMIDX_W-1:0] sym_idx_t;
+  typedef logic [CAP_HALVES-1:0][NPRB_W-1:0] half_prbs_t;  // PRBs captured, per buffer half
+  typedef sym_idx_t [CAP_HALVES-1:0] half_syms_t;
 
   // Start of symbol k inside its slot
   function automatic logic [18:0] sym_offset(input logic [SYM_W-1:0] sym);

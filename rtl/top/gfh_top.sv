@@ -218,8 +218,8 @@ module gfh_top
   logic           [       CAR_W-1:0]                            cap_start_carrier;
   sym_idx_t                                                     cap_start_sym;
   cap_cfg_t                                                     cap_start_cfg;
-  logic           [    NCARRIER-1:0][     NPRB_W-1:0]           cap_progress;
-  sym_idx_t       [    NCARRIER-1:0]                            cap_progress_sym;
+  half_prbs_t     [    NCARRIER-1:0]                            cap_progress;
+  half_syms_t     [    NCARRIER-1:0]                            cap_progress_sym;
   logic                                                         cap_flush;
   logic                                                         buf_req;
   logic           [    STREAM_W-1:0]                            buf_stream;

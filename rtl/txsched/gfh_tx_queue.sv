@@ -12,9 +12,9 @@ module gfh_tx_queue
     input logic i_rst_n,
 
     // STATE
-    input time_t                 i_base,         // now less half a period
-    input logic     [NPRB_W-1:0] i_progress,
-    input sym_idx_t              i_progress_sym,
+    input time_t      i_base,         // now less half a period
+    input half_prbs_t i_progress,
+    input half_syms_t i_progress_sym,
 
     // ENQUEUE AND FLUSH
     input  logic                       i_enq,
@@ -168,7 +168,8 @@ module gfh_tx_queue
 
     len_r <= len_padded;
     beats_r <= (len_padded + FRAME_LEN_W'(7)) >> 3;
-    ready_r <= (head_r.sym_idx != i_progress_sym) || (i_progress > NPRB_W'(last_prb_r));
+    ready_r <= (head_r.sym_idx != i_progress_sym[head_r.sym_idx[0]]) ||
+        (i_progress[head_r.sym_idx[0]] > NPRB_W'(last_prb_r));
 
     key_r <= time_sub(head_r.deadline, i_base);
   end

@@ -8,13 +8,13 @@ module gfh_tx_sched
     input cfg_t      i_cfg,
 
     // CAPTURE
-    input logic                                i_cap_start,
-    input logic     [   CAR_W-1:0]             i_cap_start_carrier,
-    input sym_idx_t                            i_cap_start_sym,
-    input cap_cfg_t                            i_cap_start_cfg,
-    input logic     [NCARRIER-1:0][NPRB_W-1:0] i_progress,
-    input sym_idx_t [NCARRIER-1:0]             i_progress_sym,
-    input logic                                i_flush,
+    input logic                      i_cap_start,
+    input logic       [   CAR_W-1:0] i_cap_start_carrier,
+    input sym_idx_t                  i_cap_start_sym,
+    input cap_cfg_t                  i_cap_start_cfg,
+    input half_prbs_t [NCARRIER-1:0] i_progress,
+    input half_syms_t [NCARRIER-1:0] i_progress_sym,
+    input logic                      i_flush,
 
     // UL SECTION LISTS
     output logic                     o_list_req,
@@ -342,8 +342,9 @@ module gfh_tx_sched
     c6_late_r <= dtime_t'({1'b0, c5_cycles_r}) > c5_slack_r;
     c6_oversize_r <= BYTES_W'({c5_beats_r, 3'b000}) > BYTES_W'(i_cfg.bucket_bytes);
     // Compare signed, because a bucket write below the bytes in flight leaves avail negative
-    c6_room_r <= (avail >= $signed(AVAIL_W'({c5_beats_r, 3'b000}))) &&
-        (i_store_free >= (FRAME_LEN_W + 1)'(c5_grant_r.length));
+    c6_room_r <= (avail >= $signed(
+        AVAIL_W'({c5_beats_r, 3'b000})
+    )) && (i_store_free >= (FRAME_LEN_W + 1)'(c5_grant_r.length));
   end
 
   // DECISION

@@ -45,13 +45,13 @@ module gfh_ul_capture
     input  logic [ RADIO_USER_W:0]                       i_cb_user,
 
     // SCHEDULER
-    output logic                                o_cap_start,
-    output logic     [   CAR_W-1:0]             o_cap_start_carrier,
-    output sym_idx_t                            o_cap_start_sym,
-    output cap_cfg_t                            o_cap_start_cfg,
-    output logic     [NCARRIER-1:0][NPRB_W-1:0] o_progress,
-    output sym_idx_t [NCARRIER-1:0]             o_progress_sym,
-    output logic                                o_flush,
+    output logic                      o_cap_start,
+    output logic       [   CAR_W-1:0] o_cap_start_carrier,
+    output sym_idx_t                  o_cap_start_sym,
+    output cap_cfg_t                  o_cap_start_cfg,
+    output half_prbs_t [NCARRIER-1:0] o_progress,
+    output half_syms_t [NCARRIER-1:0] o_progress_sym,
+    output logic                      o_flush,
 
     // BUFFER READ
     input  logic                i_buf_req,
@@ -76,6 +76,13 @@ module gfh_ul_capture
   localparam int unsigned ROWS_READY = 1 + SECT_LK_LAT + 1 + (NLAYER - 1) + WS_RD_LAT + 1;
   localparam int unsigned DATA_DELAY = ROWS_READY + 1;
 
+  // First delay-line stage whose beats carry the decision on their own carrier-symbol. A first
+  // beat sits in stage 3 when its decision lands in the carrier's context, so every beat entering
+  // stage 4 reads the context of its own packet, and the beats of the packet before it have all
+  // passed.
+  localparam int unsigned TAG_STAGE = 4;
+  localparam int unsigned TAG_DEPTH = DATA_DELAY - TAG_STAGE;
+
   // Tag carried through the combiner as its user bits, equal on both beats of a subcarrier
   typedef struct packed {
     logic               capture;
@@ -85,14 +92,18 @@ module gfh_ul_capture
     logic [WIDTH_W-1:0] width;
   } cb_tag_t;
 
-  // Carrier-symbol being captured, per carrier
+  // Latest carrier-symbol decided, per carrier
   typedef struct packed {
-    logic                   capture;
-    sym_idx_t               sym_idx;
-    logic [NPRB_W-1:0]      prb;
+    logic              capture;
+    logic              parity;
+    logic [NPRB_W-1:0] prb;
+  } sym_ctx_t;
+
+  // Captured carrier-symbol, per carrier and buffer half
+  typedef struct packed {
     logic [LAYER_CNT_W-1:0] layers;
     logic [WIDTH_W-1:0]     width;
-  } sym_ctx_t;
+  } half_ctx_t;
 
   typedef struct packed {
     logic              prb_start;  // antennas 0-3 of subcarrier 0
@@ -180,6 +191,11 @@ module gfh_ul_capture
     beat_user_sym_r <= i_rrx_tuser[RADIO_USER_W-1-:SYM_W];
     for (int s = 1; s < DATA_DELAY; s++) pipe_r[s] <= pipe_r[s-1];
   end
+
+  // BEAT TAGS
+  // Entry s belongs to delay-line stage TAG_STAGE + s
+  logic                  tag_capture_r[TAG_DEPTH];  // captured and inside the width
+  logic                  tag_parity_r [TAG_DEPTH];
 
   // AIR SYMBOL JUST ENDED
   // Sampled alongside each beat, so a first beat in the cycle of the symbol strobe maps to the
@@ -317,6 +333,7 @@ module gfh_ul_capture
 
   // CARRIER-SYMBOL CONTEXT
   sym_ctx_t              ctx_r           [NCARRIER];
+  half_ctx_t             half_ctx_r      [NCARRIER] [CAP_HALVES];
   logic                  cap_start_r;
   logic      [CAR_W-1:0] cap_carrier_r;
   sym_idx_t              cap_sym_r;
@@ -331,6 +348,7 @@ module gfh_ul_capture
     if (!i_rst_n) begin
       for (int c = 0; c < NCARRIER; c++) begin
         ctx_r[c] <= '0;
+        for (int h = 0; h < CAP_HALVES; h++) half_ctx_r[c][h] <= '0;
         last_idx_r[c] <= '0;
       end
       last_valid_r <= '0;
@@ -351,16 +369,18 @@ module gfh_ul_capture
       if (dec2_valid_r) begin
         ctx_r[dec2_carrier_r] <= '{
             capture: capture,
-            sym_idx: dec2_idx_r,
-            prb: dec2_cfg_r.car.prb,
-            layers: dec2_cfg_r.car.layers,
-            width: dec2_cfg_r.car.width
+            parity: dec2_idx_r[0],
+            prb: dec2_cfg_r.car.prb
         };
         cap_carrier_r <= dec2_carrier_r;
         cap_sym_r <= dec2_idx_r;
         cap_cfg_r <= dec2_cfg_r;
         if (capture) begin
-          last_idx_r[dec2_carrier_r]   <= dec2_idx_r;
+          half_ctx_r[dec2_carrier_r][dec2_idx_r[0]] <= '{
+              layers: dec2_cfg_r.car.layers,
+              width: dec2_cfg_r.car.width
+          };
+          last_idx_r[dec2_carrier_r] <= dec2_idx_r;
           last_valid_r[dec2_carrier_r] <= 1'b1;
           if (dec2_sym_r == '0 && (!boundary_seen_r || boundary_slot_r != dec2_slot_r)) begin
             boundary_r      <= 1'b1;
@@ -490,6 +510,23 @@ module gfh_ul_capture
   assign o_ws_carrier = lk_carrier_r;
   assign o_ws_beam    = ws_beam_r;
 
+  // DECISION ONTO THE BEATS
+  logic [CAR_W-1:0] tag_carrier;
+  logic             tag_capture;
+
+  assign tag_carrier = pipe_r[TAG_STAGE-1].carrier;
+  assign tag_capture = ctx_r[tag_carrier].capture &&
+      (NPRB_W'(pipe_r[TAG_STAGE-1].prb) < ctx_r[tag_carrier].prb);
+
+  always_ff @(posedge i_clk) begin
+    tag_capture_r[0] <= tag_capture;
+    tag_parity_r[0]  <= ctx_r[tag_carrier].parity;
+    for (int s = 1; s < TAG_DEPTH; s++) begin
+      tag_capture_r[s] <= tag_capture_r[s-1];
+      tag_parity_r[s]  <= tag_parity_r[s-1];
+    end
+  end
+
   // COMBINER INPUT
   beat_t                                       cb_beat;
   cb_tag_t                                     cb_tag;
@@ -501,13 +538,16 @@ module gfh_ul_capture
 
   assign cb_beat = pipe_r[DATA_DELAY-1];
 
+  // The PRB number is needed up to the tag stage only
+  logic unused_cb_prb;
+  assign unused_cb_prb = ^cb_beat.prb;
+
   always_comb begin
-    cb_tag.capture = ctx_r[cb_beat.carrier].capture &&
-        (NPRB_W'(cb_beat.prb) < ctx_r[cb_beat.carrier].prb);
+    cb_tag.capture = tag_capture_r[TAG_DEPTH-1];
     cb_tag.sc_last = cb_beat.sc_last;
     cb_tag.carrier = cb_beat.carrier;
-    cb_tag.parity = ctx_r[cb_beat.carrier].sym_idx[0];
-    cb_tag.width = ctx_r[cb_beat.carrier].width;
+    cb_tag.parity  = tag_parity_r[TAG_DEPTH-1];
+    cb_tag.width   = half_ctx_r[cb_beat.carrier][tag_parity_r[TAG_DEPTH-1]].width;
   end
 
   always_ff @(posedge i_clk) begin
@@ -553,7 +593,7 @@ module gfh_ul_capture
     else begin
       for (int l = 0; l < NLAYER; l++) begin
         comp_in_valid_r[l] <= i_cb_valid && out_tag.capture &&
-            (LAYER_CNT_W'(l) < ctx_r[out_tag.carrier].layers);
+            (LAYER_CNT_W'(l) < half_ctx_r[out_tag.carrier][out_tag.parity].layers);
       end
     end
   end
@@ -589,11 +629,67 @@ module gfh_ul_capture
   // BUFFER WRITE
   // A PRB's words leave the compressors COMP_LAT cycles after its 12th RE and take 6 cycles,
   // well inside the 24 cycles before the next PRB, so one register holds its carrier and half.
-  logic     [     CAR_W-1:0]             wr_carrier_r;
-  logic                                  wr_parity_r;
-  logic     [BUF_ADDR_W-1:0]             wr_addr_r      [NCARRIER];
-  logic     [  NCARRIER-1:0][NPRB_W-1:0] progress_r;
-  sym_idx_t [  NCARRIER-1:0]             progress_sym_r;
+  // Address and progress are kept per buffer half. The last PRBs of a symbol are still on their
+  // way to the buffer for up to 35 cycles after its last beat, while the next symbol of the
+  // carrier may already have started, and that symbol always uses the other half.
+  logic     [     CAR_W-1:0]                             wr_carrier_r;
+  logic                                                  wr_parity_r;
+  logic     [BUF_ADDR_W-1:0]                             wr_addr_r      [NCARRIER][CAP_HALVES];
+  logic     [  NCARRIER-1:0][CAP_HALVES-1:0][NPRB_W-1:0] progress_r;
+  sym_idx_t [  NCARRIER-1:0][CAP_HALVES-1:0]             progress_sym_r;
+  logic                                                  prb_enter;
+  logic                                                  prb_done;
+  logic                                                  wr_stale;
+
+  // PRBS ON THEIR WAY
+  // Captured PRBs of each carrier and half from the tag stage to their last buffer word. Only a
+  // forward time step can start a half while PRBs of its previous symbol are still on their way,
+  // and the step drops every packet of that symbol. Those PRBs are counted as stale at the start
+  // and are not written, so they never land in the new symbol's slots or progress.
+  localparam int unsigned FLIGHT_W = 3;
+
+  logic [FLIGHT_W-1:0] flight_r  [NCARRIER][CAP_HALVES];
+  logic [FLIGHT_W-1:0] flight_nxt[NCARRIER][CAP_HALVES];
+  logic [FLIGHT_W-1:0] stale_r   [NCARRIER][CAP_HALVES];
+  logic                half_start[NCARRIER][CAP_HALVES];
+  logic                half_done [NCARRIER][CAP_HALVES];
+
+  assign prb_enter = pipe_valid_r[TAG_STAGE-1] && pipe_r[TAG_STAGE-1].prb_start && tag_capture;
+  assign prb_done  = comp_valid[0] && comp_last[0];
+  assign wr_stale  = stale_r[wr_carrier_r][wr_parity_r] != '0;
+
+  always_comb begin
+    for (int c = 0; c < NCARRIER; c++) begin
+      for (int h = 0; h < CAP_HALVES; h++) begin
+        half_start[c][h] = dec2_valid_r && capture && dec2_carrier_r == CAR_W'(c) &&
+            dec2_idx_r[0] == 1'(h);
+        half_done[c][h] = prb_done && wr_carrier_r == CAR_W'(c) && wr_parity_r == 1'(h);
+        flight_nxt[c][h] = flight_r[c][h] + FLIGHT_W'(prb_enter && tag_carrier == CAR_W'(c) &&
+            ctx_r[tag_carrier].parity == 1'(h)) - FLIGHT_W'(half_done[c][h]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NCARRIER; c++) begin
+        for (int h = 0; h < CAP_HALVES; h++) begin
+          flight_r[c][h] <= '0;
+          stale_r[c][h]  <= '0;
+        end
+      end
+    end else begin
+      for (int c = 0; c < NCARRIER; c++) begin
+        for (int h = 0; h < CAP_HALVES; h++) begin
+          flight_r[c][h] <= flight_nxt[c][h];
+          if (half_start[c][h]) stale_r[c][h] <= flight_nxt[c][h];
+          else if (half_done[c][h] && stale_r[c][h] != '0) stale_r[c][h] <= stale_r[c][h] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ADDRESS AND PROGRESS
 
   always_ff @(posedge i_clk) begin
     if (comp_in_valid_r[0] && comp_in_last_r) begin
@@ -604,18 +700,23 @@ module gfh_ul_capture
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NCARRIER; c++) wr_addr_r[c] <= '0;
+      for (int c = 0; c < NCARRIER; c++) begin
+        for (int h = 0; h < CAP_HALVES; h++) wr_addr_r[c][h] <= '0;
+      end
       progress_r <= '0;
       progress_sym_r <= '0;
     end else begin
       for (int c = 0; c < NCARRIER; c++) begin
-        if (dec2_valid_r && capture && dec2_carrier_r == CAR_W'(c)) begin
-          wr_addr_r[c] <= '0;
-          progress_r[c] <= '0;
-          progress_sym_r[c] <= dec2_idx_r;
-        end else if (comp_valid[0] && wr_carrier_r == CAR_W'(c)) begin
-          wr_addr_r[c] <= wr_addr_r[c] + 1'b1;
-          if (comp_last[0]) progress_r[c] <= progress_r[c] + 1'b1;
+        for (int h = 0; h < CAP_HALVES; h++) begin
+          if (half_start[c][h]) begin
+            wr_addr_r[c][h] <= '0;
+            progress_r[c][h] <= '0;
+            progress_sym_r[c][h] <= dec2_idx_r;
+          end else if (comp_valid[0] && !wr_stale && wr_carrier_r == CAR_W'(c) &&
+                       wr_parity_r == 1'(h)) begin
+            wr_addr_r[c][h] <= wr_addr_r[c][h] + 1'b1;
+            if (comp_last[0]) progress_r[c][h] <= progress_r[c][h] + 1'b1;
+          end
         end
       end
     end
@@ -627,10 +728,10 @@ module gfh_ul_capture
   gfh_ul_capbuf u_capbuf (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_wr_en     (comp_valid),
+      .i_wr_en     (wr_stale ? '0 : comp_valid),
       .i_wr_carrier(wr_carrier_r),
       .i_wr_parity (wr_parity_r),
-      .i_wr_addr   (wr_addr_r[wr_carrier_r]),
+      .i_wr_addr   (wr_addr_r[wr_carrier_r][wr_parity_r]),
       .i_wr_data   (comp_word),
       .i_rd_req    (i_buf_req),
       .i_rd_stream (i_buf_stream),
@@ -663,13 +764,17 @@ module gfh_ul_capture
 
   a_word_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    comp_valid[0] |-> (32'(wr_addr_r[wr_carrier_r]) % WORDS_PER_PRB) == 32'(comp_word_idx[0]))
+    comp_valid[0] && !wr_stale |-> (32'(wr_addr_r[wr_carrier_r][wr_parity_r]) % WORDS_PER_PRB) ==
+        32'(comp_word_idx[0]))
   else $error("gfh_ul_capture: buffer word address out of step with the compressor");
 
   for (genvar c = 0; c < NCARRIER; c++) begin : g_progress_check
-    a_progress_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) progress_r[c] <= NPRB_W'(NPRB_MAX))
-    else $error("gfh_ul_capture: progress of carrier %0d past the band", c);
+    for (genvar h = 0; h < CAP_HALVES; h++) begin : g_half
+      a_progress_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        progress_r[c][h] <= NPRB_W'(NPRB_MAX))
+      else $error("gfh_ul_capture: progress of carrier %0d half %0d past the band", c, h);
+    end
   end
 
   // No capture start follows a step in the three cycles that the decision pipeline spans
@@ -681,6 +786,40 @@ module gfh_ul_capture
   a_lookup_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lk_resp |-> !fetch_active_r)
   else $error("gfh_ul_capture: section lookups closer than the weight fetch");
+
+  // A buffer write belongs to a PRB that entered the tag stage after its half's last start
+  a_write_own_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    comp_valid[0] && !wr_stale |-> flight_r[wr_carrier_r][wr_parity_r] >
+        stale_r[wr_carrier_r][wr_parity_r])
+  else $error("gfh_ul_capture: buffer write of a PRB from before its half was started");
+
+  for (genvar c = 0; c < NCARRIER; c++) begin : g_flight_check
+    for (genvar h = 0; h < CAP_HALVES; h++) begin : g_half
+      a_stale_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r[c][h] <= flight_r[c][h])
+      else $error("gfh_ul_capture: more stale PRBs than PRBs on their way");
+
+      a_flight_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        flight_r[c][h] <= FLIGHT_W'(3) && !(half_done[c][h] && flight_r[c][h] == '0))
+      else $error("gfh_ul_capture: PRBs on their way out of count");
+
+      // Unless a step came since the half's previous start, the half is started only once that
+      // symbol has been written
+      logic stepped_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || half_start[c][h]) stepped_r <= 1'b0;
+        else if (i_tb.step) stepped_r <= 1'b1;
+      end
+
+      a_half_drained :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        half_start[c][h] |-> flight_r[c][h] == '0 || stepped_r)
+      else $error("gfh_ul_capture: half started with PRBs of its previous symbol on their way");
+    end
+  end
 
   logic control_known;
 
