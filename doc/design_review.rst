@@ -355,10 +355,40 @@ shows that the behaviour holds.
      - Each beat takes its capture flag and buffer half at delay-line stage 4 and carries them to the
        buffer. Width and layers are read per carrier and half, and write address and progress are
        kept per carrier and half, with the transmit scheduler comparing a packet with its own half.
-     - ``ul_rx_back_to_back`` (gaps of 1 to 100 cycles)
+     - ``ul_rx_back_to_back``, ``ul_rx_back_to_back_two_carriers``
    * - The register-file macros of a section lane with their 6 µm halos took more than the core at
        40 % utilization, so the macro placer stopped.
      - low
      - The DL lane is laid out at 20 %, and the UL lane at 30 % with 3 µm halos to keep its detailed
        routing within the build machine's memory.
+     - ``make pnr``
+   * - A ``SHAPER_BUCKET`` write is checked against the written ``CAR_CFG`` of a carrier whose change
+       is still pending, so a bucket accepted then can drop the full frames that the carrier still
+       makes with its old setting, and the specification said only a packet made before a change
+       could be dropped.
+     - low
+     - The specification now names this case. The drop is counted in ``TX_DROP_GRANT``, as the C
+       model does.
+     - ``ul_bucket_pending_car``
+   * - A PPS rising in the first cycle after a core reset was ignored, which the specification's
+       "already high as the reset ends" did not settle.
+     - low
+     - The specification says that such a PPS is ignored, because a rising edge needs a low level
+       sampled out of reset.
+     - ``reset_core_pps``
+   * - In the section-table glue, the lane hold came from a compare of the carrier settings, a lane's
+       full flag reached its own push through the arrival checks in the same cycle, and the list
+       request fanned out from the ports to eight lanes, so the glue missed setup by up to 746 ps
+       with the lanes placed.
+     - medium
+     - Every path between the glue and a lane starts and ends at a flop. The CSR flags a carrier's
+       schedule change a cycle ahead, the arrival checks keep a record count per lane, and each UL
+       lane has its own list request registers. No cycle at the ports changes.
+     - ``sect_queue_full_lanes``, ``dl_head_pop_race``, ``car_slot_edge``, the section, race and
+       step tests, ``full_load``
+   * - With few cells beside four large chains, the macro placer of the beamformer and combiner glue
+       runs could meet the same failure as the section-table glue.
+     - low
+     - The chains are locked in a 2 × 2 grid (``syn/chain_grid.tcl``) and the core is sized from the
+       chain's abstract view.
      - ``make pnr``
