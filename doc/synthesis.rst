@@ -170,6 +170,14 @@ CSR block, last run on commit 509e1d6, has since rounded the bucket rule to whol
 (``i_tb``) into the carrier configuration of ``gfh_csr_cfg``, a module that did not change, so the
 slack follows the mapping of the flattened unit.
 
+Three units changed after commit 758dfac and were synthesized again on their new RTL. Both section
+tables (commit 92df76b) register every path between their glue and their lanes, and the UL capture
+(commit 64c6551) carries the capture decision of each beat with it. The table gives their figures.
+The worst path of the UL capture is the one from ``i_car`` into ``dec1_cfg_r`` that it had before.
+The CSR block gained one output in commit c07a2b9 (the carrier schedule change a cycle ahead) and the
+transmit scheduler a wider progress input in commit 64c6551. Neither was synthesized again, so their
+rows are those of commit 758dfac, and the sum of the cells is not given for the current commit.
+
 On commit 97098bb we synthesized nine units again: the time base, ingress, jitter buffer, both weight
 stores, play-out, uplink capture, transmit scheduler and egress. Eight of
 them contain a RAM wrapper, whose macro-shape function moved into ``gfh_ram_pkg`` after commit
@@ -227,17 +235,17 @@ included, before the fan-out buffers.
      - 31.1
      - 0
    * - ``gfh_sect_table``
-     - 126,537
+     - 127,703
      - 272
-     - 321.0
+     - 498.4
      -
      - 0
      - 10.4
      - 0
    * - ``gfh_sect_table_dl``
-     - 109,003
+     - 109,029
      - 160
-     - 385.1
+     - 467.3
      -
      - 0
      - 10.4
@@ -291,12 +299,12 @@ included, before the fan-out buffers.
      - −6.6
      - 274
    * - ``gfh_ul_capture``
-     - 108,562
+     - 107,713
      - 112
-     - 457.3
+     - 384.9
      -
      - 0
-     - 15.4
+     - 15.2
      - 0
    * - ``gfh_tx_sched``
      - 28,474
@@ -315,7 +323,8 @@ included, before the fan-out buffers.
      - 22.1 (MAC 36.7)
      - 0
 
-The 15 runs add up to 1,011,237 cells, one run for every unit instance of the top level.
+On commit 758dfac the 15 runs added up to 1,011,237 cells, one run for every unit instance of the
+top level.
 
 Since commit 2aa9eb2, ``gfh_cmac`` builds its multiplies from radix-4 Booth partial products and a
 carry-save tree, and both units meet setup. On commit ab65dc8, where each multiply was split into two
