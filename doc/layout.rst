@@ -572,6 +572,26 @@ last step.
      - –
      - –
      - not started, its part has no layout
+   * - ``gfh_bf_chain`` (part)
+     - 758dfac
+     - 29,120
+     - 4,002
+     - 40.5 %
+     - 574.7
+     - 23.5
+     - 122 min
+     - 9.2 GB
+     - pass
+   * - ``gfh_comb_chain`` (part)
+     - 758dfac
+     - 30,357
+     - 4,157
+     - 40.5 %
+     - 573.3
+     - 26.4
+     - 126 min
+     - 9.5 GB
+     - pass
 
 The rows of commit 97098bb were made with ``make pnr`` in a clone of that commit and checked with the
 ``syn/pnr_check.tcl`` of commit 74d3646, which also fails a run on a slew or capacitance violation.
@@ -679,6 +699,9 @@ What was run
 - The ingress from its clone on two cores in its own slot, beside the shared runs: the flow to
   global routing on commit 53c0437 (stopped there), then clock-tree synthesis and global routing
   on commit 9823820 with the placement kept, then detailed routing (running).
+- ``make pnr`` on commit 758dfac for the chain parts of the beamformer and combiner, two runs at a
+  time on three cores each. Their detailed routing took seven iterations to clear about 8,000
+  violations. The RTL of both chains is unchanged up to the current commit.
 - No run of the UL capture glue, the transmit scheduler, the CSR, the jitter buffer or the weight
   stores has finished on the current RTL. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.
