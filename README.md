@@ -102,11 +102,12 @@ the Debian packages it needs and runs the test command.
 | Egress sequence IDs through cuts and resets | proof at small sizes | proved by k-induction (k = 12) | `make formal` |
 | Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,645 of 3,652) and 99.4% of branches (1,418 of 1,426) after 33 listed exclusions, every cover point hit but 1 excluded with its reason | `make coverage` |
 | Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
-| Setup at the slow corner, 15 unit instances (1,010,907 cells) before placement | no negative slack | every unit meets setup, the beamformer with 510.1 ps and the combiner with 608.3 ps to spare | `make synth` |
+| Setup at the slow corner, 15 unit instances (1,011,237 cells on commit 758dfac) before placement | no negative slack | every unit meets setup, the beamformer with 510.1 ps and the combiner with 608.3 ps to spare, the section tables and UL capture also on their later RTL | `make synth` |
 | Paths between units, unit netlists of commit f0e1d72 | no negative setup slack at the slow corner or hold slack at the fast corner | every crossing meets both, the closest by 221.1 ps (uplink section table into the transmit scheduler) and 9.8 ps (beamformer into the play-out FIFO) | `make sta-top` |
 | Top-level tests on netlists, nine units (time base, CSR, ingress, decompressor, beamformer, combiner, play-out, transmit scheduler, egress), RTL of commit f0e1d72 | one top-level test passes | `dl_basic` and `ul_basic` pass | `make gate` |
+| Top-level tests on netlists of commit 758dfac, the beamformer and combiner in one build and the transmit scheduler, egress and UL capture in another | one top-level test passes | `dl_basic` and `ul_basic` pass in both builds | `make gate` (`gate-test` with `GATE_UNITS`) |
 | Top-level tests on the netlists of the other six units, one unit or pair per build, commits 156cc9e and e1efc61 (UL capture) | one top-level test passes | `dl_basic` and `ul_basic` pass in all four builds | `make gate` (`gate-test` with `GATE_UNITS`) |
-| X check of the whole netlist in Icarus, RTL of commit f0e1d72 | every control output known after a reset from X | passes | `make gate` |
+| X check of the whole netlist in Icarus, RTL of commit 758dfac | every control output known after a reset from X | passes | `make gate` |
 
 `make test` starts the full-load run first and runs the other tests beside it, and prints one line per
 target with its figure and verdict. The MAC model spaces frames as a 25GbE line does, with 24 bytes of
@@ -138,9 +139,9 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_dl_jb` | reduced | whole | no layout |
 | `gfh_weight_store` | reduced | whole | no layout |
 | `gfh_weight_store_ul` | reduced | whole | no layout |
-| `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | not laid out |
-| `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | not laid out |
-| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue placed but not routed |
+| `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | chain passes, glue running |
+| `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | chain passes, glue running |
+| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue not laid out |
 | `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane failed the supply check, glue not run |
 | `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue has no layout |
 
@@ -151,11 +152,11 @@ current RTL:
 
 - the ingress, the transmit scheduler and the egress,
 - the CSR, the jitter buffer and both weight stores,
-- the chain parts and glue runs of the beamformer and combiner,
+- the glue runs of the beamformer and combiner,
 - the UL section lane, both section-table glue runs and the UL capture glue.
 
-The top level is not laid out. `make sta-top` and `make gate` have not been run on the current netlists of the units whose RTL has
-changed since commit f0e1d72 (see the known issues).
+The top level is not laid out. `make sta-top` and `make gate` have not been run on the current netlists
+of every unit (see the known issues).
 
 ## Known issues
 
@@ -168,33 +169,27 @@ changed since commit f0e1d72 (see the known issues).
   The profile in the test plan ("CI run time") finds the time in the design and its assertions.
 - `gfh_ingress` missed hold at the fast corner by 1.2 ps on 2 write-enable pins of one register-file
   macro, with 6 max-slew violations (`make pnr`, commit 55fd50c), because its clock tree hung the
-  macros on long nets from near the root. It now takes clock-tree settings of its own, and its
-  layout with them has no routed figures yet.
+  macros on long nets from near the root. Its third layout, with clock-tree settings of its own,
+  was stopped twice in detailed routing to free memory for other layouts, so it has no routed
+  figures yet. Its RTL has not changed since.
 - The egress passed layout on commit 08daf62 and must be laid out again, because its frame builder
-  has changed since (the tag bit of each packet).
-- The chain parts of the beamformer and combiner (29,040 and 30,183 cells in synthesis) and their
-  glue runs have not been laid out, because the chains are new. They replace an earlier partition
-  whose glue runs failed layout ("Layout", "Results").
-- The DL section-table glue run was not run past placement in the flow. With the lanes locked in a
-  grid (`syn/lane_grid.tcl`) it passed macro and global placement, and before clock-tree synthesis
-  it misses setup by up to 519 ps on paths that the section table's RTL must fix: the lane hold
-  input from the carrier settings through the carrier-change logic, the symbol input broadcast to
-  all lanes, a lane's full flag through the admit logic back to its push in the same cycle, and the
-  list outputs through a mux of the lanes.
+  has changed since (the tag bit of each packet). The transmit scheduler has not been laid out on
+  its current RTL.
+- The section tables register every path between their glue and their lanes since commit c07a2b9.
+  A placement trial of the DL glue run with the DL lane's abstract views, outside `make pnr`, then
+  missed setup by 213.6 ps before clock-tree synthesis and repair, down from 1,098 ps, on a path
+  inside the arrival checks (the push decision into the record count of a lane). The DL glue run
+  has not been laid out.
 - The UL section lane failed the supply check (VSS open), because two macro columns left a column
   of cell rows 1.9 µm wide that no VSS stripe reached. Its rows now keep 3 µm from the macros,
-  which has not yet been laid out, so the UL glue run has not run either.
-- Before placement the glue run of the UL section table misses setup by 187 ps at the lanes' list
-  inputs, because those nets fan out unbuffered to the eight lanes. Placement buffers such nets,
-  but no layout has shown it yet.
-- The supply check has not run on a glue run of the block, because none has been routed. Parts
-  route their signals on M2 to M6 only, so that the glue run reaches their M6 supply pins from M7,
-  which was shown on a small trial design only.
-- `make sta-top` has not been run on the new netlists of the beamformer, combiner, UL capture,
-  transmit scheduler and egress, because their RTL has changed since commit f0e1d72.
-- `make gate` has not been run on the new netlists of the beamformer, combiner, transmit scheduler
-  and egress, because their RTL has changed since commit f0e1d72 (the chain modules and the tag bit
-  of each packet). The X check was not run on the commits of the other six units' netlists.
+  which has not yet been laid out, so the UL glue run has not run either. The list memory of a UL
+  lane drives a lane output in the cycle it is read, which the glue run must still time.
+- `make sta-top` has not been run on the netlists of commit 758dfac or later, so the paths between
+  units are timed on older netlists of the beamformer, combiner, UL capture, transmit scheduler,
+  egress, CSR and section tables.
+- The netlists of the section tables, the CSR block, the UL capture and the transmit scheduler have
+  not run a gate-level test on their RTL after commit 758dfac, and the CSR block and transmit
+  scheduler were not synthesized again after their last change.
 - The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
   whole netlist did not build here. Verilator's hierarchical build passed 8.7 GB in its first step,
   and a flat build stopped in module inlining at 9.9 GB ("Gate-level simulation").
@@ -216,3 +211,11 @@ changed since commit f0e1d72 (see the known issues).
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
   frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
   fill it.
+- When a forward time step lets a capture half start again while PRBs of its previous symbol are
+  still on their way to the buffer, the UL capture does not write or count those PRBs. This is
+  reached only through the existing step tests, and no directed test aims at it.
+- The interface specification does not say what becomes of a UL section that enters the table after
+  the capture of its symbol has started, which only a forward time step can bring about.
+- Each of the four chains of the beamformer and combiner keeps its own copy of the sample skew
+  registers, 768 flops per unit where one shared line would need 192, so that a chain is a part with
+  no flop of the glue in front of it.
