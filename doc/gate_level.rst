@@ -272,6 +272,9 @@ Not run
   netlists in two builds. The other ten last ran as netlists on commits f0e1d72 and 156cc9e ("Earlier
   runs"), and the CSR block netlist of commit 758dfac, whose RTL changed after commit f0e1d72, has not
   run in a top-level test.
+- The section tables, the CSR block, the UL capture and the transmit scheduler changed after commit
+  758dfac (commits c07a2b9, 92df76b and 64c6551), and none of their new netlists has run at gate
+  level, nor has the X check.
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
 - No timing was simulated. The netlists have no delays, and no SDF was annotated.
 - The X check covers the start from power-up only, with both resets together.

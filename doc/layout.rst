@@ -349,8 +349,10 @@ For the parts and glue runs, the following was run.
 - The five glue netlists were linked to timing models written from the synthesized netlists of the
   four parts, with a stand-in LEF for each, and timed at both corners. Every port of the glue runs
   and of the parts has a minimum and a maximum delay, and the paths through the black boxes are
-  timed. Before placement the UL section table glue misses setup by 187 ps at the list inputs of
-  its lanes, on unbuffered nets that fan out to all eight lanes. The other four meet setup and hold.
+  timed. Before placement the UL section table glue missed setup by 187 ps at the list inputs of
+  its lanes, on unbuffered nets that fanned out to all eight lanes, and the other four met setup and
+  hold. Each UL lane has had list request registers of its own since commit 92df76b, and this
+  timing was not repeated.
 - The power grid of parts and glue runs was tried on a small design outside the repository, with
   the flow commands that ``make pnr`` runs, the settings of ``syn/config.mk`` and the grid above,
   on two cores. A part of 947 cells with one ``fakeregfile_32x46`` macro was laid out and its
