@@ -25,8 +25,10 @@ other layout runs on the same machine share the limit.
 - After the flow, ``syn/pnr_check.tcl`` reads the final design, its extracted parasitics and the
   flow's logs and metrics, and writes one line per unit to ``build/pnr/summary.txt``. The check
   fails on a missing log, report or figure. ``make pnr`` fails if any unit misses a target.
-- A unit whose flow stops is listed as failed and starts again at the next ``make pnr``. A unit
-  that finished is not laid out again until the RTL, ``syn/config.mk`` or the SDC changes, or for a
+- A unit whose flow stops is listed as failed and is taken up at the next ``make pnr``. Its folder
+  keeps a hash of the sources it was started on (``sources.sha1``), and while the sources still
+  match, the flow continues from its last finished stage. Otherwise the folder is cleaned and the
+  run starts again. A unit that finished is not laid out again until the RTL, ``syn/config.mk`` or the SDC changes, or for a
   glue run the power grid script ``syn/pdn_glue.tcl``. A change of ``syn/pnr_check.tcl`` repeats the
   check alone.
 

@@ -25,10 +25,17 @@ pnr_flow = $(MAKE) -j 1 --no-print-directory -C $(FLOW_HOME) \
 # black boxes keep on a cell that a Liberty file defines. The netlist reader of OpenROAD takes no
 # parameter lists on instances either, so they are removed before the rest of the flow, which links
 # the black boxes to the views.
+# A run that stopped continues from its last finished stage when its sources are those of the
+# stamp in its folder, and starts again from a clean folder otherwise. The netlist of a glue run is
+# rewritten only while it still holds parameter lists, so that a kept netlist keeps its time stamp
+# and the later stages of the flow stay up to date.
+PNR_STAMP := $(shell cat $(SYNTH_SOURCES) syn/pdn_glue.tcl | sha1sum | cut -c 1-40)
 pnr_netlist = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-pnr_steps = $(call pnr_flow,$(1)) clean_all && \
+pnr_steps = { [ "$$(cat $(PNR_DIR)/$(1)/sources.sha1 2>/dev/null)" = $(PNR_STAMP) ] || \
+	{ $(call pnr_flow,$(1)) clean_all && echo $(PNR_STAMP) > $(PNR_DIR)/$(1)/sources.sha1; }; } && \
 	$(if $(call pnr_parts,$(1)),$(call pnr_flow,$(1)) GFH_PART_HOME= $(call pnr_netlist,$(1)) && \
-	perl -0pi -e "s/\n *gfh_\w+\K $(BOX_PARAMS)//g" $(call pnr_netlist,$(1)) && ) \
+	{ ! grep -qP "^ *gfh_\w+ \#\x28" $(call pnr_netlist,$(1)) || \
+	perl -0pi -e "s/\n *gfh_\w+\K $(BOX_PARAMS)//g" $(call pnr_netlist,$(1)); } && ) \
 	$(call pnr_flow,$(1)) finish$(if $(filter $(1),$(PNR_PARTS)), generate_abstract)
 
 .PHONY: pnr
