@@ -219,6 +219,11 @@ GFH_CHAIN_AREA := $(shell awk -v channel=$(GFH_CHAIN_CHANNEL) -v band=$(GFH_CHAI
 export CORE_UTILIZATION :=
 export CORE_AREA = $(GFH_CHAIN_EDGE) $(GFH_CHAIN_EDGE) $(wordlist 1,2,$(GFH_CHAIN_AREA))
 export DIE_AREA = 0 0 $(wordlist 3,4,$(GFH_CHAIN_AREA))
+
+# The operand nets run from the ports to all four chains across channels, and routing left their
+# buffers up to 34 % past the slew limit of the estimate they were sized for, so slew is repaired
+# with a 40 % margin.
+export SLEW_MARGIN = 40
 endif
 endif
 
