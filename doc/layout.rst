@@ -596,6 +596,26 @@ last step.
      - 126 min
      - 9.5 GB
      - pass
+   * - ``gfh_dl_beamformer_glue``
+     - 758dfac, settings of 7018fe1
+     - 7,164
+     - 41,541
+     - 65.0 %
+     - 630.3
+     - 21.6
+     - 49 min
+     - 8.8 GB
+     - fails max slew on 18 pins, by up to 107.8 ps
+   * - ``gfh_ul_combiner_glue``
+     - 758dfac, settings of 7018fe1
+     - 7,188
+     - 43,059
+     - 65.4 %
+     - 408.2
+     - 24.2
+     - 39 min
+     - 9.3 GB
+     - fails max slew on 10 pins, by up to 109.7 ps
 
 The rows of commit 97098bb were made with ``make pnr`` in a clone of that commit and checked with the
 ``syn/pnr_check.tcl`` of commit 74d3646, which also fails a run on a slew or capacitance violation.
@@ -606,6 +626,14 @@ section lane, at 20 % utilization, peaked at 12.2 GB in detailed routing.
 
 Misses
 ~~~~~~
+
+The glue runs of the beamformer and combiner, on their first attempt with the chains in a grid,
+routed with no violation, met setup and hold, and had every supply pin of the four chains connected
+from the M7 stripes. They fail only on slew. The buffers of the operand nets from the ports to the
+chains were sized for the slew of the placement estimate, and after routing their nets crossed the
+channels at up to 430 ps against the limit of 320 ps. Their second attempt repairs slew with a 40 %
+margin (commit 05b65b8). Its chain parts are laid out again on that commit, because the abstract
+views of the chain runs of commit 758dfac were not kept. Their RTL is the same.
 
 The ingress fails hold at the fast corner by 1.2 ps on 2 endpoints, the write enables of one
 register-file macro of its side FIFO, and it has 6 max-slew violations of up to 13.1 ps. The clock
@@ -705,7 +733,9 @@ What was run
   on commit 9823820 with the placement kept, then detailed routing (running).
 - ``make pnr`` on commit 758dfac for the chain parts of the beamformer and combiner, two runs at a
   time on three cores each. Their detailed routing took seven iterations to clear about 8,000
-  violations. The RTL of both chains is unchanged up to the current commit.
+  violations. The RTL of both chains is unchanged up to the current commit. Both glue runs followed
+  with the grid settings of commit 7018fe1. The combiner glue was stopped once in detailed routing
+  to free memory and continued from its global route.
 - No run of the UL capture glue, the transmit scheduler, the CSR, the jitter buffer or the weight
   stores has finished on the current RTL. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.

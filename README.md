@@ -139,8 +139,8 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_dl_jb` | reduced | whole | no layout |
 | `gfh_weight_store` | reduced | whole | no layout |
 | `gfh_weight_store_ul` | reduced | whole | no layout |
-| `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | chain passes, glue running |
-| `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | chain passes, glue running |
+| `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | chain passes, glue fails slew on 18 pins |
+| `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | chain passes, glue fails slew on 10 pins |
 | `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue not laid out |
 | `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane failed the supply check, glue not run |
 | `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue has no layout |
@@ -175,6 +175,10 @@ of every unit (see the known issues).
 - The egress passed layout on commit 08daf62 and must be laid out again, because its frame builder
   has changed since (the tag bit of each packet). The transmit scheduler has not been laid out on
   its current RTL.
+- The glue runs of the beamformer and combiner failed their first layout on max slew alone, 18 and
+  10 pins of the operand buffers past the 320 ps limit by up to 107.8 ps and 109.7 ps (`make pnr`,
+  "Layout"). Setup, hold, routing and the supply pins of the chains passed. The second attempt
+  repairs slew with a 40 % margin and needs the chain parts laid out again, which has not finished.
 - The section tables register every path between their glue and their lanes since commit c07a2b9.
   A placement trial of the DL glue run with the DL lane's abstract views, outside `make pnr`, then
   missed setup by 213.6 ps before clock-tree synthesis and repair, down from 1,098 ps, on a path
