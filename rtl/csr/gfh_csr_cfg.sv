@@ -19,7 +19,7 @@ module gfh_csr_cfg
     output logic           [        31:0] o_rd_data,
     output cfg_t                          o_cfg,
     output car_cfg_sched_t [NCARRIER-1:0] o_car,
-    output logic           [NCARRIER-1:0] o_car_load   // o_car changes at the next edge
+    output logic           [NCARRIER-1:0] o_car_load  // o_car changes at the next edge
 );
 
   // WORDS AND FIELDS
