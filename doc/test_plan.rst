@@ -1593,15 +1593,20 @@ figure of ``full_load`` cannot reach its bound of 23,000 bytes. The burst check 
 
 The release rules that lie outside the tests are not all met:
 
-- ``make synth`` meets setup in every unit on netlists of the RTL of commit f0e1d72 (the synthesis
-  note gives the commit each netlist was made on).
-- ``make pnr`` has passing layouts of the time base, the decompressor, the egress and the parts
-  ``gfh_cmac`` and ``gfh_bfp_comp``. The ingress, the play-out and the glue runs of the beamformer
-  and combiner fail after two attempts each, the other units have not been laid out on their
+- ``make synth`` meets setup in every unit. The netlists are of commit 758dfac for ten units, of
+  commit 156cc9e for the jitter buffer and both weight stores, and of the later RTL for both section
+  tables and the UL capture. The CSR block and the transmit scheduler have changed since their last
+  synthesis (see the synthesis note).
+- ``make pnr`` passes on the current RTL for the time base, the decompressor, the play-out, the DL
+  section lane and the parts ``gfh_bf_chain``, ``gfh_comb_chain`` and ``gfh_bfp_comp``. The glue runs
+  of the beamformer and combiner failed their first attempt on slew alone. The ingress, the egress,
+  the transmit scheduler, the CSR block, the jitter buffer, the weight stores, the UL section lane
+  and the glue runs of both section tables and the UL capture have no passing layout of their
   current RTL, and the top level is not laid out (see the layout note).
-- ``make gate`` passes ``dl_basic`` and ``ul_basic`` with 9 of the 15 units as netlists, the
-  beamformer and combiner among them, and the X check of the whole netlist, on the RTL of commit
-  f0e1d72. The whole netlist did not build in Verilator here (see the gate-level note).
+- ``make gate`` has passed ``dl_basic`` and ``ul_basic`` with each of the 15 unit netlists in some
+  build, and the X check of the whole netlist on commit 758dfac. The section tables, the CSR block,
+  the UL capture and the transmit scheduler have changed since their netlists were simulated (see
+  the gate-level note).
 
 CI run time
 -----------
