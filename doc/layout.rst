@@ -42,7 +42,7 @@ A unit passes when all of the following hold:
 - setup slack at the slow corner (WC) and hold slack at the fast corner (BC) are not negative after
   extraction of the routed design, for every clock,
 - every port except a clock has both a minimum and a maximum delay in the constraints written by
-  every stage of the flow, from synthesis to the final design.
+  every stage of the flow, from synthesis to the final design,
 - no pin exceeds the maximum slew or capacitance of the library after extraction.
 
 Settings
@@ -92,12 +92,13 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
        1.9 µm wide that no VSS stripe reached (commit 0171113)
    * - ``CTS_CLUSTER_DIAMETER``, ``CTS_CLUSTER_SIZE`` of glue runs
      - 20 µm, 10 sinks
-     - the flops of a glue run sit in the channels between parts, and with the default clusters one
-       leaf net spanned those channels (see "Results")
+     - the flops of a glue run sit in the channels between parts. With the default clusters, one
+       leaf buffer of an earlier glue run drove flops spread across those channels and
+       clocked them about 245 ps late, more than hold repair could make up.
    * - ``DETAIL_PLACEMENT_ARGS`` of glue runs
      - ``-max_displacement {1000 200}``, twice the default reach
      - repair put a buffer over a part that abuts the core edge, more than 25 µm from the nearest
-       free row, and detailed placement stopped (first beamformer glue run)
+       free row, and detailed placement stopped (an earlier beamformer glue run)
    * - ``CTS_ARGS`` of the ingress
      - the flow's arguments with ``-no_insertion_delay``, clusters of at most 10 sinks and 50 µm
      - the flow builds RAM macros a clock tree of their own and clusters no macro clock pins when
@@ -105,10 +106,16 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
        root. Without insertion delays the macros join the register tree. Under the default limit on
        cluster capacitance a macro clock pin (25 fF) still stays alone on a tree net, so the clusters
        are limited by size and diameter instead, and each macro takes a leaf buffer.
-   * - ``SLEW_MARGIN`` of the ingress
-     - 20 %
+   * - ``SLEW_MARGIN``
+     - 20 % in the ingress, 40 % in the beamformer and combiner glue runs, none elsewhere
      - routing left six pins of the ingress past their slew limit by up to 13.1 ps (the RAM
-       macros allow 227 ps, the cells 320 ps)
+       macros allow 227 ps, the cells 320 ps). In the first layout of the two glue runs (commit
+       758dfac, grid settings of commit 7018fe1), the buffers of the operand nets from the ports
+       to the chains were sized for the slew of the placement estimate, and after routing these
+       nets crossed the channels at up to 430 ps against the limit of 320 ps (18 pins of the
+       beamformer glue and 10 of the combiner glue).
+       Setup, hold, routing and the chain supplies passed. With the 40 % margin (commit 05b65b8)
+       both glue runs pass.
    * - power grid
      - the platform's (M1 and M2 rails, M5 and M6 stripes, supply pins on M6, RAM macros connected
        from M4 to M5), with M7 stripes added in glue runs
@@ -122,10 +129,7 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
        a 15 µm band around them, core sized to the grid, ports on every edge
      - a glue run holds about 130 cells beside four chains, as few as a section table glue beside
        its lanes. The chain run places its pins on any edge, so every chain edge faces a channel,
-       and each chain is mirrored so that its busier edges face the middle. With stand-in chain
-       views (the chain's own core size, pins on all four edges, timing models of the synthesized
-       chain) both glue runs were placed to resizing, and met setup at WC (+719.2 and +680.7 ps)
-       and hold at BC (+37.6 and +37.7 ps) before clock-tree synthesis.
+       and each chain is mirrored so that its busier edges face the middle.
 
 The constraint file is the one of the synthesis runs, with no change for layout. Resets keep their
 ideal driver at the port, and the flow buffers them like any other high-fanout net. The check
@@ -343,9 +347,7 @@ run counts one cell for each black box.
 For the parts and glue runs, the following was run.
 
 - The counts above are from the flow's synthesis step on commit 5ef33b0, except those of the
-  beamformer and combiner, which are from commit ad821d5, where each is built of four chain
-  modules. Before it, both units were sixteen ``gfh_cmac`` parts around glue runs that held the
-  operand skew lines, and both glue runs failed layout twice (see "Results").
+  beamformer and combiner, which are from commit ad821d5, the first built of four chain modules.
 - A glue run was synthesized up to the netlist of Yosys, because the next step of the flow links
   the netlist to the abstract views, which only a finished part run writes.
 - The five glue netlists were linked to timing models written from the synthesized netlists of the
@@ -368,9 +370,9 @@ For the parts and glue runs, the following was run.
 - To see the check itself fail on open part supplies, we removed the 32 vias from the M7 stripes
   onto the part pins in a copy of the final glue design. The check then lists the VDD and VSS pins
   of both parts as open and their 16 M6 pin stripes as floating, 20 supply opens in all, and fails.
-- Of the part and glue runs of the block, ``gfh_cmac`` and ``gfh_bfp_comp`` have been laid out with
-  this grid, and the glue runs of the beamformer and combiner reached clock-tree synthesis and
-  global routing (see "Results").
+- Of the runs of the block, both chain parts, the DL section lane and ``gfh_bfp_comp`` pass on the
+  platform grid, and the beamformer and combiner glue runs pass on ``syn/pdn_glue.tcl`` with every
+  supply pin of their four chains connected (see "Results").
 
 .. list-table::
    :header-rows: 1
@@ -426,12 +428,11 @@ Results
 
 Slacks are in picoseconds, setup at WC and hold at BC, after extraction of the routed design with
 propagated clocks. Cells are the standard cells of the final design without fillers, and the area
-and utilization are theirs, macros included. The run time is the sum of the flow steps, on two or
-three cores of a machine shared with other builds and tests, so it is longer than on an idle
-machine. The memory is the largest peak of any step. Every row has no router violation, no unrouted
-net, no open supply pin, a minimum and a maximum delay on every port and no TNS, except where the
-verdict says otherwise, as ``syn/pnr_check.tcl`` found. A run that stopped gives the figures of its
-last step.
+and utilization are theirs, macros included. The four chains of a glue run are its macros. The run
+time is the sum of the flow steps and the memory the largest peak of any step. Every row has no
+router violation, no unrouted net, no open supply pin, a minimum and a maximum delay on every port,
+no slew or capacitance violation and no TNS, except where the verdict says otherwise, as
+``syn/pnr_check.tcl`` found. A run that stopped gives the figures of its last step.
 
 .. list-table::
    :header-rows: 1
@@ -466,16 +467,6 @@ last step.
      - 69 min
      - 4.9 GB
      - pass
-   * - ``gfh_cmac`` (part)
-     - 97098bb and 509e1d6
-     - 7,195
-     - 956
-     - 41.2 %
-     - 555.7
-     - 26.6
-     - 59 min
-     - 3.3 GB
-     - pass
    * - ``gfh_bfp_comp`` (part)
      - 97098bb
      - 19,050
@@ -486,36 +477,6 @@ last step.
      - 93 min
      - 7.3 GB
      - pass
-   * - ``gfh_egress``
-     - 08daf62
-     - 30,439
-     - 9,293
-     - 41.1 %
-     - 288.4
-     - 8.4
-     - 79 min
-     - 11.8 GB
-     - pass
-   * - ``gfh_dl_beamformer_glue``
-     - 97098bb (config c1cc3a8) and 509e1d6
-     - –
-     - –
-     - –
-     - –
-     - −157.8 when repair stopped (first run)
-     - –
-     - –
-     - stopped in clock-tree synthesis twice, listed
-   * - ``gfh_ul_combiner_glue``
-     - 97098bb and 509e1d6
-     - –
-     - –
-     - –
-     - −298.7 when routing stopped (second run)
-     - 0 after repair (second run)
-     - –
-     - –
-     - stopped in clock-tree synthesis, then in global routing, listed
    * - ``gfh_playout``
      - 156cc9e
      - 25,807
@@ -526,6 +487,16 @@ last step.
      - 69 min
      - 8.1 GB
      - pass
+   * - ``gfh_egress``
+     - 08daf62
+     - 30,439
+     - 9,293
+     - 41.1 %
+     - 288.4
+     - 8.4
+     - 79 min
+     - 11.8 GB
+     - pass, RTL changed since, to be laid out again
    * - ``gfh_ingress``
      - 55fd50c, earlier port delays
      - 30,166
@@ -566,132 +537,78 @@ last step.
      - 6 min to macro placement
      - 0.9 GB
      - stopped in macro placement
-   * - ``gfh_sect_table_glue``
-     - 156cc9e and 0171113
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not started, its part has no layout
    * - ``gfh_bf_chain`` (part)
-     - 758dfac
+     - 05b65b8
      - 29,120
      - 4,002
      - 40.5 %
      - 574.7
      - 23.5
-     - 122 min
+     - 40 min
      - 9.2 GB
      - pass
    * - ``gfh_comb_chain`` (part)
-     - 758dfac
+     - 05b65b8
      - 30,357
      - 4,157
      - 40.5 %
      - 573.3
      - 26.4
-     - 126 min
-     - 9.5 GB
+     - 41 min
+     - 9.4 GB
      - pass
    * - ``gfh_dl_beamformer_glue``
-     - 758dfac, settings of 7018fe1
-     - 7,164
-     - 41,541
+     - 05b65b8
+     - 7,162
+     - 41,551
      - 65.0 %
-     - 630.3
-     - 21.6
-     - 49 min
-     - 8.8 GB
-     - fails max slew on 18 pins, by up to 107.8 ps
-   * - ``gfh_ul_combiner_glue``
-     - 758dfac, settings of 7018fe1
-     - 7,188
-     - 43,059
-     - 65.4 %
-     - 408.2
-     - 24.2
-     - 39 min
+     - 642.2
+     - 22.5
+     - 16 min
      - 9.3 GB
-     - fails max slew on 10 pins, by up to 109.7 ps
+     - pass
+   * - ``gfh_ul_combiner_glue``
+     - 05b65b8
+     - 7,236
+     - 43,068
+     - 65.4 %
+     - 545.0
+     - 30.6
+     - 15 min
+     - 10.4 GB
+     - pass
 
-The rows of commit 97098bb were made with ``make pnr`` in a clone of that commit and checked with the
+Every row is from ``make pnr``. The rows of commit 05b65b8 ran two at a time on three cores each on
+an otherwise idle machine, and the others on two or three cores of a machine shared with other
+builds and tests, so they took longer. The RTL of both chains and both glue runs is the same on
+commit 05b65b8 as on commit e740ace, so the beamformer and combiner pass layout. The chain parts
+were laid out on commit 758dfac before, with the same cells, area, slacks and check results, in 122
+and 126 minutes. Their abstract views were not kept, so the glue runs take those of commit 05b65b8.
+
+The rows of commit 97098bb were made in a clone of that commit and checked with the
 ``syn/pnr_check.tcl`` of commit 74d3646, which also fails a run on a slew or capacitance violation.
-Their RTL has not changed since. The ``gfh_cmac`` run also wrote the abstract views that the glue
-runs of the beamformer and combiner take. The reset ports of the time base, the decompressor, the
-play-out and the DL section lane keep at least 485.8 ps of setup and 52.5 ps of hold slack. The DL
-section lane, at 20 % utilization, peaked at 12.2 GB in detailed routing.
+Their RTL has not changed since. The reset ports of the time base, the decompressor, the play-out
+and the DL section lane keep at least 485.8 ps of setup and 52.5 ps of hold slack. The DL section
+lane, at 20 % utilization, peaked at 12.2 GB in detailed routing.
 
 Misses
 ~~~~~~
 
-The glue runs of the beamformer and combiner, on their first attempt with the chains in a grid,
-routed with no violation, met setup and hold, and had every supply pin of the four chains connected
-from the M7 stripes. They fail only on slew. The buffers of the operand nets from the ports to the
-chains were sized for the slew of the placement estimate, and after routing their nets crossed the
-channels at up to 430 ps against the limit of 320 ps. Their second attempt repairs slew with a 40 %
-margin (commit 05b65b8). Its chain parts are laid out again on that commit, because the abstract
-views of the chain runs of commit 758dfac were not kept. Their RTL is the same.
-
 The ingress fails hold at the fast corner by 1.2 ps on 2 endpoints, the write enables of one
-register-file macro of its side FIFO, and it has 6 max-slew violations of up to 13.1 ps. The clock
-tree reached the macros' clock pins from a buffer near the root over a long net (193 ps of wire
-delay and 459 ps of slew at the pin of the worst path), so the macros clocked late, and detailed
-routing took back most of what hold repair had added. A first run with a 10 ps hold margin failed
-by 5.6 ps on 8 macro pins for the same cause. Its port delays were still counted from the clock
-port.
+register-file macro of its side FIFO, and it has 6 max-slew violations of up to 13.1 ps. The flow
+gave the RAM macros a clock tree of their own, which reached one macro from a buffer near the root
+over a long net (193 ps of wire delay and 459 ps of slew at the pin of the worst path). The macros
+clocked late, and detailed routing took back most of what hold repair had added. Its port delays
+were still counted from the clock port.
 
-The third ingress run takes the macros into the register tree (see "Settings"). The table gives
-the clock pins of its eight RAM macro instances after clock-tree synthesis and hold repair, with
-parasitics estimated from placement, for the two settings that were tried on one placement (commit
-53c0437). With ``-no_insertion_delay`` alone, the macros joined the register tree but no cluster,
-and buffers of the fourth tree level drove them over long nets. With the cluster limits of commit
-9823820 each macro clock pin hangs on a leaf buffer beside it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Clock tree
-     - Driver of the macro clock pins
-     - Net length (bounding box)
-     - Slew at the pins
-     - Hold endpoints, buffers
-     - Worst hold BC at macro pins
-   * - ``-no_insertion_delay``
-     - tree buffers, fanout 7 to 15
-     - 67.8 to 134.2 µm
-     - 90.5 to 318.3 ps
-     - 759, 1,121
-     - 22.2 ps
-   * - with clusters of 10 sinks and 50 µm
-     - leaf buffers, fanout 3 to 10
-     - 32.7 to 66.6 µm
-     - 70.2 to 95.1 ps
-     - 818, 1,326
-     - 23.5 ps
-
-The run with the cluster limits continued from the kept placement. After global routing, repair
-found one endpoint under the hold margin and two slew violations, and fixed them. The run was then
-stopped in detailed routing to keep the memory of the machine for the two shared layout runs. It
-was started again from detailed routing once they had finished, and its routed figures are not in
-yet.
-
-The beamformer and combiner glue runs above are those of the earlier partition into sixteen
-``gfh_cmac`` parts, which the chain modules replace. The beamformer glue stopped in clock-tree
-synthesis twice, where hold repair reached its buffer limit. The failing endpoints are the flops
-of the weight delay lines (``g_skew[*].g_delay.w_line_r``), which take the weight ports through
-one buffer and take the clock far later than the reference flop of the port delays, because the
-tree of a glue run spreads its few flops over a core that is mostly parts. The first run had 529 such endpoints, worst −296.9 ps before repair and −157.8 ps
-after 1,805 buffers. The small clusters of the second run did not help (555 endpoints, −200.8 ps
-after 1,811 buffers).
-
-The combiner glue passed clock-tree synthesis with the small clusters (268 endpoints, worst
-−71.9 ps, fixed with 638 buffers) and stopped in global routing. After the first global route, with
-5.3 % of the routing resources used and no overflow, 40 setup endpoints at the ``i_a`` inputs of one
-part (``g_stage[0].g_layer[1].u_cmac``) failed by up to 607.6 ps, and repair had brought them to
-−298.7 ps when the incremental route stopped on congestion (GRT-0232).
+The ``CTS_ARGS`` and ``SLEW_MARGIN`` of the ingress answer this miss (see "Settings"). Both clock-tree
+settings were tried on one placement of commit 53c0437, and the figures that follow are from after
+clock-tree synthesis and hold repair, with parasitics estimated from placement. With
+``-no_insertion_delay`` alone the macros joined the register tree, but buffers of its fourth level
+drove their clock pins over nets of up to 134.2 µm, at up to 318.3 ps of slew. With the cluster
+limits (commit 9823820) each macro clock pin hangs on a leaf buffer within 66.6 µm, at no more than
+95.1 ps, and the worst hold slack at the macro pins was 23.5 ps. No ingress run with these settings has routed figures. The ingress is being laid out on
+commit e740ace.
 
 On commit 156cc9e both section lanes stopped in macro placement (MPL-0065), because their RAM
 macros with 6 µm halos needed more than the core, 16,100 µm² of 15,600 µm² in the DL lane and
@@ -707,7 +624,7 @@ them that no VSS stripe or via reaches. The placer had put hold buffers and fill
 than 1,000 instances listed), and VDD is connected throughout. The rows of the UL lane now keep
 3 µm from a macro. On a copy of the macro placement of that run, the cell row step then leaves no
 row narrower than 3 µm (724 rows), where 2 µm left 4,335 of 5,085 rows narrower than that. The lane
-has not been laid out again. Its glue run was not started.
+is being laid out on commit e740ace. Its glue run has not been started.
 
 On commit ecf5184 the DL section table glue stopped in macro placement (MPL-0045), with eight lanes
 of 178.5 × 178.5 µm in a core of 800 × 800 µm. The glue runs now place the lanes in the floorplan
@@ -718,24 +635,23 @@ What was run
 
 - ``make pnr`` on commit 55fd50c for the ingress, with port delays counted from the clock port.
 - ``make pnr`` on commit 97098bb, two runs at a time on three cores each, for the time base, the
-  decompressor, ``gfh_cmac``, ``gfh_bfp_comp`` and the glue runs of the beamformer and combiner,
-  with the ``syn/config.mk`` of commit c1cc3a8 for the second beamformer glue run.
-- ``make pnr`` on commit 509e1d6 for ``gfh_cmac``, both glue runs and the play-out, and on commit
-  08daf62, whose 6 µm macro halo is the only change of the settings, for the egress. The egress RTL
-  has changed since (commit 73dc99a, the tag bit of each packet).
-- ``make pnr`` on commit 156cc9e for the play-out, both section lanes and both section table glue
-  runs, two runs at a time on three cores each.
-- ``make pnr`` on commit ecf5184 for both section lanes and both section table glue runs, two runs
-  at a time on three cores each, with the UL lane on commit 0171113. The DL lane passed, the DL
-  glue stopped in macro placement and the UL lane in its final report.
-- The ingress from its clone on two cores in its own slot, beside the shared runs: the flow to
-  global routing on commit 53c0437 (stopped there), then clock-tree synthesis and global routing
-  on commit 9823820 with the placement kept, then detailed routing (running).
-- ``make pnr`` on commit 758dfac for the chain parts of the beamformer and combiner, two runs at a
-  time on three cores each. Their detailed routing took seven iterations to clear about 8,000
-  violations. The RTL of both chains is unchanged up to the current commit. Both glue runs followed
-  with the grid settings of commit 7018fe1. The combiner glue was stopped once in detailed routing
-  to free memory and continued from its global route.
-- No run of the UL capture glue, the transmit scheduler, the CSR, the jitter buffer or the weight
+  decompressor and ``gfh_bfp_comp``.
+- ``make pnr`` on commit 08daf62 for the egress. The egress RTL has changed since (commit 73dc99a,
+  the tag bit of each packet).
+- ``make pnr`` on commit 156cc9e for the play-out and both section lanes, two runs at a time on
+  three cores each.
+- ``make pnr`` on commit ecf5184 for the DL section lane and its glue run, and on commit 0171113 for
+  the UL section lane, two runs at a time on three cores each. The DL lane passed, the DL glue
+  stopped in macro placement and the UL lane in its final report.
+- The two clock-tree settings of the ingress, from a separate clone on two cores beside the shared
+  runs, to global routing on commits 53c0437 and 9823820 with one placement kept. This run has no
+  routed figures.
+- ``make pnr`` on commit 05b65b8 for both chain parts and then both glue runs, two runs at a time on
+  three cores each on an otherwise idle machine. All four pass.
+- The ingress, the transmit scheduler, the egress and the UL section lane are being laid out on
+  commit e740ace. They have no figures yet.
+- No run of the UL section table glue, the UL capture glue, the CSR, the jitter buffer or the weight
   stores has finished on the current RTL. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.
+
+Earlier runs that explain a setting are cited by commit in "Settings" and "Misses".
