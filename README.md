@@ -132,17 +132,17 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_time_base` | full | whole | passes |
 | `gfh_bfp_decomp` | full | whole | passes |
 | `gfh_playout` | full | whole | passes |
-| `gfh_ingress` | full | whole | missed hold and slew, new layout not finished |
-| `gfh_tx_sched` | full | whole | no layout |
-| `gfh_egress` | full | whole | passed on commit 08daf62, to be laid out again |
+| `gfh_ingress` | full | whole | missed hold and slew, being laid out again |
+| `gfh_tx_sched` | full | whole | no layout, being laid out |
+| `gfh_egress` | full | whole | passed on commit 08daf62, being laid out again |
 | `gfh_csr` | reduced | whole | no layout |
 | `gfh_dl_jb` | reduced | whole | no layout |
 | `gfh_weight_store` | reduced | whole | no layout |
 | `gfh_weight_store_ul` | reduced | whole | no layout |
-| `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | chain passes, glue fails slew on 18 pins |
-| `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | chain passes, glue fails slew on 10 pins |
+| `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | passes |
+| `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | passes |
 | `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue not laid out |
-| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane failed the supply check, glue not run |
+| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane failed the supply check and is being laid out again, glue not run |
 | `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue has no layout |
 
 ## Release status
@@ -152,8 +152,11 @@ current RTL:
 
 - the ingress, the transmit scheduler and the egress,
 - the CSR, the jitter buffer and both weight stores,
-- the glue runs of the beamformer and combiner,
 - the UL section lane, both section-table glue runs and the UL capture glue.
+
+The chain parts and glue runs of the beamformer and combiner pass layout on commit 05b65b8, whose
+RTL of both units is the same as on commit e740ace, so both units pass. The egress, transmit scheduler, ingress and UL section
+lane are being laid out on commit e740ace and have no results yet.
 
 The top level is not laid out. `make sta-top` and `make gate` have not been run on the current netlists
 of every unit (see the known issues).
@@ -169,24 +172,24 @@ of every unit (see the known issues).
   The profile in the test plan ("CI run time") finds the time in the design and its assertions.
 - `gfh_ingress` missed hold at the fast corner by 1.2 ps on 2 write-enable pins of one register-file
   macro, with 6 max-slew violations (`make pnr`, commit 55fd50c), because its clock tree hung the
-  macros on long nets from near the root. Its third layout, with clock-tree settings of its own,
-  was stopped twice in detailed routing to free memory for other layouts, so it has no routed
-  figures yet. Its RTL has not changed since.
+  macros on long nets from near the root. Its RTL has not changed since. It is being laid out again
+  on commit e740ace with clock-tree settings and a slew margin of its own, and has no routed figures
+  with them yet.
 - The egress passed layout on commit 08daf62 and must be laid out again, because its frame builder
   has changed since (the tag bit of each packet). The transmit scheduler has not been laid out on
-  its current RTL.
-- The glue runs of the beamformer and combiner failed their first layout on max slew alone, 18 and
-  10 pins of the operand buffers past the 320 ps limit by up to 107.8 ps and 109.7 ps (`make pnr`,
-  "Layout"). Setup, hold, routing and the supply pins of the chains passed. The second attempt
-  repairs slew with a 40 % margin and needs the chain parts laid out again, which has not finished.
+  its current RTL. Both are being laid out on commit e740ace.
+- The beamformer and combiner pass layout only with a slew margin of 40 % in their glue runs
+  (commit 05b65b8). Without it, routing left 18 and 10 operand buffers past the 320 ps limit by up
+  to 107.8 ps and 109.7 ps, because they were sized for the slew of the placement estimate
+  (`make pnr`, "Layout").
 - The section tables register every path between their glue and their lanes since commit c07a2b9.
   A placement trial of the DL glue run with the DL lane's abstract views, outside `make pnr`, then
   missed setup by 213.6 ps before clock-tree synthesis and repair, down from 1,098 ps, on a path
   inside the arrival checks (the push decision into the record count of a lane). The DL glue run
   has not been laid out.
 - The UL section lane failed the supply check (VSS open), because two macro columns left a column
-  of cell rows 1.9 µm wide that no VSS stripe reached. Its rows now keep 3 µm from the macros,
-  which has not yet been laid out, so the UL glue run has not run either. The list memory of a UL
+  of cell rows 1.9 µm wide that no VSS stripe reached. Its rows now keep 3 µm from the macros, and
+  it is being laid out on commit e740ace. The UL glue run has not run. The list memory of a UL
   lane drives a lane output in the cycle it is read, which the glue run must still time.
 - `make sta-top` has not been run on the netlists of commit 758dfac or later, so the paths between
   units are timed on older netlists of the beamformer, combiner, UL capture, transmit scheduler,
