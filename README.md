@@ -178,10 +178,6 @@ of every unit (see the known issues).
 - The egress passed layout on commit 08daf62 and must be laid out again, because its frame builder
   has changed since (the tag bit of each packet). The transmit scheduler has not been laid out on
   its current RTL. Both are being laid out on commit e740ace.
-- The beamformer and combiner pass layout only with a slew margin of 40 % in their glue runs
-  (commit 05b65b8). Without it, routing left 18 and 10 operand buffers past the 320 ps limit by up
-  to 107.8 ps and 109.7 ps, because they were sized for the slew of the placement estimate
-  (`make pnr`, "Layout").
 - The section tables register every path between their glue and their lanes since commit c07a2b9.
   A placement trial of the DL glue run with the DL lane's abstract views, outside `make pnr`, then
   missed setup by 213.6 ps before clock-tree synthesis and repair, down from 1,098 ps, on a path
