@@ -345,7 +345,8 @@ shows that the behaviour holds.
      - Each unit is four identical chain modules (``gfh_bf_chain``, ``gfh_comb_chain``) that register
        their inputs and outputs and hold their own skew lines, so the glue has no flop between a
        port and a part. Function, latency and rounding are unchanged.
-     - ``bf``, ``comb``, ``dl_basic``, ``ul_basic``, ``full_load``, ``make synth``
+     - ``bf``, ``comb``, ``dl_basic``, ``ul_basic``, ``full_load``, ``make synth``, ``make pnr`` (chain
+       and glue runs of both units pass)
    * - A carrier's next radio RX packet may follow the ``tlast`` of its previous one at once, but the
        capture decision of the new packet rewrote the carrier's context, write address and progress
        while the last PRB of the previous symbol was still in the delay line, the combiner and the
