@@ -577,6 +577,27 @@ A slot that enters the UL table through the step needs one cycle to be taken up,
 that slot that is due to leave its queue in cycle N + 2 leaves in N + 3. Its outcome is the one that
 the rule gives for N + 2, and, as for a carrier change, either cycle can be taken as T.
 
+A forward step can also leave a UL section in its record queue after its first symbol has ended,
+when capture may already have started that symbol. The second test therefore also rejects a UL
+section as ``UL_REJ_LATE`` when its slot is the consumer's slot and its first symbol is at or before
+the symbol that ended last, as of cycle T − 2. Such a section makes no packets and is counted once,
+like any other rejected section. Let E be the cycle of the ``o_sym_strobe`` pulse that ends the
+section's first symbol (the pulse of the symbol after it):
+
+- T ≥ E + 2: the section is rejected as ``UL_REJ_LATE``.
+- T ≤ E − 64: it is not rejected by this test. It is in the table before capture of its first
+  symbol can start, and its packets carry every PRB it names.
+- E − 63 ≤ T ≤ E + 1: it is not rejected by this test, and it can still be written into the table
+  while capture reads the table for its first symbol. Capture of that symbol then gives no defined
+  result for the section. This needs a forward step, and no test reaches it.
+
+When the step itself moves "now" past the end of the first symbol, there is no such pulse, and the
+test rejects the section from cycle N + 2 on. Its first symbol is then one that capture does not take
+(see "Time steps"), so a section that leaves its queue in cycle N + 1 or earlier is accepted but makes
+no packets and is not counted, as for any carrier-symbol that is not captured. Without a time step a
+section that arrives in its window leaves its queue long before its first symbol ends, and this test
+never rejects it.
+
 Play-out head against a queued DL section
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -910,6 +931,12 @@ On a time step every unit finishes the symbol it is playing or capturing.
 - Capture never captures a symbol index that is not ahead of the last one it captured. A symbol whose
   next strobe a forward step passes over has no delivery timing, so its radio RX packets are discarded
   and counted in ``UL_SYM_DISCARD``.
+- A forward step can let capture start carrier-symbol n + 2 of a carrier right after the ``tlast`` of
+  its n, while the last PRBs of n are still being combined and compressed (up to 35 cycles after that
+  ``tlast``). Those PRBs of n are not written to the capture buffer and are not counted on their own.
+  Carrier-symbol n was captured before the step, so every packet of it that would carry them is
+  dropped by the step and counted in ``STEP_DISCARD`` (see the next items), and no packet carries
+  them. The PRBs of n + 2 are captured in full.
 - Let N be the first cycle in which "now" holds the stepped time. A radio RX packet whose first beat
   is presented in cycle N − 3, N − 2 or N − 1 is discarded and counted once in ``UL_SYM_DISCARD``,
   because it was mapped with the time before the step but would make its packets after it. A packet
@@ -1018,6 +1045,10 @@ Where requests meet
    * - Time step against a UL section leaving its record queue
      - a section that leaves in cycle N + 1 or earlier meets the consumer's slot before the step, one
        that leaves in N + 2 or later the slot after it (see "Time step against a queued UL section")
+   * - UL section leaving its record queue in cycle T against the ``o_sym_strobe`` pulse in cycle E
+       that ends its first symbol
+     - T ≥ E + 2: rejected as ``UL_REJ_LATE``; T ≤ E − 64: sent in full; between: not defined, reached
+       only after a forward step (see "Time step against a queued UL section")
    * - Time step against the first beat of a radio RX packet, with N the first cycle of the stepped
        time
      - N − 4 or earlier: captured with the time before the step, and its packets not yet passed to
