@@ -550,6 +550,37 @@ Tests
        reached by a round that aimed at it, some frame must be in time only before its step, and a
        small step drops nothing at release. The window check runs throughout.
      - corner case time step, UL frames waiting at egress, no packet after its window
+   * - ``capture_step_inflight``
+     - Carrier 0 at 24 PRBs, 4 layers and 9 bits. Symbol n = (s, k) has sections over PRBs 0 to 21
+       and 22 to 23 on each layer, and its radio RX packet ends a set number of idle cycles (0, 5,
+       10, 20 and 40, one round each) before N, the first cycle of a forward step whose "now" in N
+       is air(n + 15). Radio RX starts n + 14 in N, so its capture takes the buffer half of n
+       while the last PRBs of n are still on their way for the small gaps. Every packet of n is
+       sent exact or counted in ``STEP_DISCARD`` or ``TX_DROP_RELEASE``, the 16 packets of n + 14
+       (one-PRB sections on PRBs 0 to 2 and one over the rest) and those of n + 16 and n + 17
+       leave exact, and ``UL_SYM_DISCARD`` follows the model.
+     - interface specification "Time steps" (capture half started again by a forward step)
+   * - ``ul_section_after_capture``
+     - The step of ``ul_step_first_beat`` with the first beat of m = (s + 1, k) in N and no packet
+       before it. Full-band sections of m on the 4 layers arrive with their last MAC beat 3,015,
+       1,014, 415, 166, 64 and 24 cycles before N, one round each, so the later ones leave their
+       record queue after the strobe in N that ends m. Each round checks that every packet the
+       model makes is sent exact or counted. The model accepts every such section, while the
+       specification now rejects one that leaves in E + 2 or later as ``UL_REJ_LATE`` and leaves
+       E − 63 to E + 1 undefined (E the strobe that ends the first symbol), so the test fails at
+       24 cycles until the test and model follow that rule.
+     - interface specification "Time step against a queued UL section" (late test)
+   * - ``ul_step_double_hold``
+     - Carrier 0 at 64 PRBs, 4 layers and 9 bits. Symbol (x, 13) has 64 one-PRB sections per layer.
+       A forward step lands in symbol 1 of slot y with N1 40 cycles after the symbol's first beat,
+       while its lists are read, and a second forward step into symbol 4 of y follows 1,370 or
+       1,395 cycles later (one round each). The ToD hold of 2 us and setup of 100 ns keep two steps
+       of different ToD at least 1,291 cycles apart. All 256 packets are counted in
+       ``STEP_DISCARD``, which holds its value from N2 + 1,500 on, and sections of symbols 8 and 9
+       of y sent between the steps and of symbol 10 after the second leave exact. The
+       specification gives no rule of its own for two steps in one hold, so the rules of each
+       step are checked.
+     - interface specification "Time steps", two steps within the hold of the UL section lists
    * - ``ul_sect_reject``
      - The section cases of ``dl_sect_reject`` on the UL C-plane. The accepted sections leave as 15
        exact packets, and no PRB of a rejected section is sent.

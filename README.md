@@ -214,11 +214,10 @@ of every unit (see the known issues).
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
   frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
   fill it.
-- When a forward time step lets a capture half start again while PRBs of its previous symbol are
-  still on their way to the buffer, the UL capture does not write or count those PRBs. This is
-  reached only through the existing step tests, and no directed test aims at it.
-- The interface specification does not say what becomes of a UL section that enters the table after
-  the capture of its symbol has started, which only a forward time step can bring about.
+- `test:ul_section_after_capture` a UL section whose last MAC beat comes 24 cycles before a
+  forward step that starts capture of its symbol is not sent, while the test and the C model still
+  expect its packets. The interface specification now rejects such a section as `UL_REJ_LATE`, and
+  the test and model have not yet been brought to that rule.
 - Each of the four chains of the beamformer and combiner keeps its own copy of the sample skew
   registers, 768 flops per unit where one shared line would need 192, so that a chain is a part with
   no flop of the glue in front of it.
