@@ -488,25 +488,35 @@ no slew or capacitance violation and no TNS, except where the verdict says other
      - 8.1 GB
      - pass
    * - ``gfh_egress``
-     - 08daf62
-     - 30,439
-     - 9,293
+     - e740ace
+     - 30,008
+     - 9,236
      - 41.1 %
-     - 288.4
-     - 8.4
-     - 79 min
-     - 11.8 GB
-     - pass, RTL changed since, to be laid out again
+     - 307.4
+     - 13.8
+     - 39 min
+     - 10.9 GB
+     - pass
+   * - ``gfh_tx_sched``
+     - e740ace
+     - 37,469
+     - 9,166
+     - 42.0 %
+     - 219.6
+     - 27.0
+     - 48 min
+     - 12.3 GB
+     - pass
    * - ``gfh_ingress``
-     - 55fd50c, earlier port delays
-     - 30,166
-     - 10,078
-     - 41.9 %
-     - 107.1
-     - −1.2 (2 endpoints)
-     - 157 min
-     - 11.7 GB
-     - fails hold and slew
+     - e740ace
+     - 31,234
+     - 10,109
+     - 42.1 %
+     - 498.4
+     - 11.5
+     - 29 min
+     - 11.6 GB
+     - pass
    * - ``gfh_sect_lane_dl`` (part)
      - ecf5184
      - 23,087
@@ -579,8 +589,9 @@ no slew or capacitance violation and no TNS, except where the verdict says other
      - pass
 
 Every row is from ``make pnr``. The rows of commit 05b65b8 ran two at a time on three cores each on
-an otherwise idle machine, and the others on two or three cores of a machine shared with other
-builds and tests, so they took longer. The RTL of both chains and both glue runs is the same on
+an otherwise idle machine, and those of commit e740ace two at a time on four cores each beside a
+coverage run and a few test builds. The others ran on two or three cores of a machine shared with
+other builds and tests, so they took longer. The RTL of both chains and both glue runs is the same on
 commit 05b65b8 as on commit e740ace, so the beamformer and combiner pass layout. The chain parts
 were laid out on commit 758dfac before, with the same cells, area, slacks and check results, in 122
 and 126 minutes. Their abstract views were not kept, so the glue runs take those of commit 05b65b8.
@@ -594,21 +605,11 @@ lane, at 20 % utilization, peaked at 12.2 GB in detailed routing.
 Misses
 ~~~~~~
 
-The ingress fails hold at the fast corner by 1.2 ps on 2 endpoints, the write enables of one
-register-file macro of its side FIFO, and it has 6 max-slew violations of up to 13.1 ps. The flow
-gave the RAM macros a clock tree of their own, which reached one macro from a buffer near the root
-over a long net (193 ps of wire delay and 459 ps of slew at the pin of the worst path). The macros
-clocked late, and detailed routing took back most of what hold repair had added. Its port delays
-were still counted from the clock port.
-
-The ``CTS_ARGS`` and ``SLEW_MARGIN`` of the ingress answer this miss (see "Settings"). Both clock-tree
-settings were tried on one placement of commit 53c0437, and the figures that follow are from after
-clock-tree synthesis and hold repair, with parasitics estimated from placement. With
-``-no_insertion_delay`` alone the macros joined the register tree, but buffers of its fourth level
-drove their clock pins over nets of up to 134.2 µm, at up to 318.3 ps of slew. With the cluster
-limits (commit 9823820) each macro clock pin hangs on a leaf buffer within 66.6 µm, at no more than
-95.1 ps, and the worst hold slack at the macro pins was 23.5 ps. No ingress run with these settings has routed figures. The ingress is being laid out on
-commit e740ace.
+The ingress passes on commit e740ace, its third run, with the ``CTS_ARGS`` and ``SLEW_MARGIN`` of
+"Settings". Its earlier runs (commit 55fd50c) failed hold at the fast corner by 1.2 ps at the write
+enables of one register-file macro and had 6 max-slew violations, because the flow gave the RAM
+macros a clock tree of their own that reached one macro over a long net from near the root. With
+the cluster limits each macro clock pin hangs on a leaf buffer beside it.
 
 On commit 156cc9e both section lanes stopped in macro placement (MPL-0065), because their RAM
 macros with 6 µm halos needed more than the core, 16,100 µm² of 15,600 µm² in the DL lane and
@@ -623,8 +624,10 @@ keeps cell rows 2 µm from a macro (``MACRO_ROWS_HALO_X``), so a column of rows 
 them that no VSS stripe or via reaches. The placer had put hold buffers and fillers on it (more
 than 1,000 instances listed), and VDD is connected throughout. The rows of the UL lane now keep
 3 µm from a macro. On a copy of the macro placement of that run, the cell row step then leaves no
-row narrower than 3 µm (724 rows), where 2 µm left 4,335 of 5,085 rows narrower than that. The lane
-is being laid out on commit e740ace. Its glue run has not been started.
+row narrower than 3 µm (724 rows), where 2 µm left 4,335 of 5,085 rows narrower than that. Its run
+on commit e740ace, beside the transmit scheduler, was stopped in the first iteration of detailed
+routing when the machine ran out of memory (12.4 GB in that step), so the new rows have no routed
+figures. Its glue run has not been started.
 
 On commit ecf5184 the DL section table glue stopped in macro placement (MPL-0045), with eight lanes
 of 178.5 × 178.5 µm in a core of 800 × 800 µm. The glue runs now place the lanes in the floorplan
@@ -633,23 +636,18 @@ of 178.5 × 178.5 µm in a core of 800 × 800 µm. The glue runs now place the l
 What was run
 ------------
 
-- ``make pnr`` on commit 55fd50c for the ingress, with port delays counted from the clock port.
 - ``make pnr`` on commit 97098bb, two runs at a time on three cores each, for the time base, the
   decompressor and ``gfh_bfp_comp``.
-- ``make pnr`` on commit 08daf62 for the egress. The egress RTL has changed since (commit 73dc99a,
-  the tag bit of each packet).
 - ``make pnr`` on commit 156cc9e for the play-out and both section lanes, two runs at a time on
   three cores each.
 - ``make pnr`` on commit ecf5184 for the DL section lane and its glue run, and on commit 0171113 for
   the UL section lane, two runs at a time on three cores each. The DL lane passed, the DL glue
   stopped in macro placement and the UL lane in its final report.
-- The two clock-tree settings of the ingress, from a separate clone on two cores beside the shared
-  runs, to global routing on commits 53c0437 and 9823820 with one placement kept. This run has no
-  routed figures.
 - ``make pnr`` on commit 05b65b8 for both chain parts and then both glue runs, two runs at a time on
   three cores each on an otherwise idle machine. All four pass.
-- The ingress, the transmit scheduler, the egress and the UL section lane are being laid out on
-  commit e740ace. They have no figures yet.
+- ``make pnr`` on commit e740ace for the egress, the transmit scheduler, the ingress and the UL
+  section lane, two runs at a time on four cores each. The first three pass. The UL lane was
+  stopped by the machine's memory in detailed routing.
 - No run of the UL section table glue, the UL capture glue, the CSR, the jitter buffer or the weight
   stores has finished on the current RTL. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.

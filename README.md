@@ -132,9 +132,9 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_time_base` | full | whole | passes |
 | `gfh_bfp_decomp` | full | whole | passes |
 | `gfh_playout` | full | whole | passes |
-| `gfh_ingress` | full | whole | missed hold and slew, being laid out again |
-| `gfh_tx_sched` | full | whole | no layout, being laid out |
-| `gfh_egress` | full | whole | passed on commit 08daf62, being laid out again |
+| `gfh_ingress` | full | whole | passes |
+| `gfh_tx_sched` | full | whole | passes |
+| `gfh_egress` | full | whole | passes |
 | `gfh_csr` | reduced | whole | no layout |
 | `gfh_dl_jb` | reduced | whole | no layout |
 | `gfh_weight_store` | reduced | whole | no layout |
@@ -142,7 +142,7 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | passes |
 | `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | passes |
 | `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue not laid out |
-| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane failed the supply check and is being laid out again, glue not run |
+| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane failed the supply check, then ran out of memory in detailed routing, glue not run |
 | `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue has no layout |
 
 ## Release status
@@ -150,13 +150,14 @@ commit and figures of each run are in "Layout", section "Results".
 Release 1.0 is not declared, because layout is not complete. These runs have not passed on the
 current RTL:
 
-- the ingress, the transmit scheduler and the egress,
 - the CSR, the jitter buffer and both weight stores,
 - the UL section lane, both section-table glue runs and the UL capture glue.
 
 The chain parts and glue runs of the beamformer and combiner pass layout on commit 05b65b8, whose
-RTL of both units is the same as on commit e740ace, so both units pass. The egress, transmit scheduler, ingress and UL section
-lane are being laid out on commit e740ace and have no results yet.
+RTL of both units is the same as on commit e740ace, so both units pass. The ingress, transmit
+scheduler and egress pass on commit e740ace.
+
+A release also has no known data corruption, and the UL capture has one (see the known issues).
 
 The top level is not laid out. `make sta-top` and `make gate` have not been run on the current netlists
 of every unit (see the known issues).
@@ -170,22 +171,15 @@ of every unit (see the known issues).
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
   The profile in the test plan ("CI run time") finds the time in the design and its assertions.
-- `gfh_ingress` missed hold at the fast corner by 1.2 ps on 2 write-enable pins of one register-file
-  macro, with 6 max-slew violations (`make pnr`, commit 55fd50c), because its clock tree hung the
-  macros on long nets from near the root. Its RTL has not changed since. It is being laid out again
-  on commit e740ace with clock-tree settings and a slew margin of its own, and has no routed figures
-  with them yet.
-- The egress passed layout on commit 08daf62 and must be laid out again, because its frame builder
-  has changed since (the tag bit of each packet). The transmit scheduler has not been laid out on
-  its current RTL. Both are being laid out on commit e740ace.
 - The section tables register every path between their glue and their lanes since commit c07a2b9.
   A placement trial of the DL glue run with the DL lane's abstract views, outside `make pnr`, then
   missed setup by 213.6 ps before clock-tree synthesis and repair, down from 1,098 ps, on a path
   inside the arrival checks (the push decision into the record count of a lane). The DL glue run
   has not been laid out.
 - The UL section lane failed the supply check (VSS open), because two macro columns left a column
-  of cell rows 1.9 µm wide that no VSS stripe reached. Its rows now keep 3 µm from the macros, and
-  it is being laid out on commit e740ace. The UL glue run has not run. The list memory of a UL
+  of cell rows 1.9 µm wide that no VSS stripe reached. Its rows now keep 3 µm from the macros. Its
+  second run, on commit e740ace, was stopped by the machine running out of memory in detailed
+  routing (12.4 GB, beside other runs), so it has no routed figures. The UL glue run has not run. The list memory of a UL
   lane drives a lane output in the cycle it is read, which the glue run must still time.
 - `make sta-top` has not been run on the netlists of commit 758dfac or later, so the paths between
   units are timed on older netlists of the beamformer, combiner, UL capture, transmit scheduler,
@@ -218,6 +212,14 @@ of every unit (see the known issues).
   forward step that starts capture of its symbol is not sent, while the test and the C model still
   expect its packets. The interface specification now rejects such a section as `UL_REJ_LATE`, and
   the test and model have not yet been brought to that rule.
+- Data corruption in the UL capture, found by reading the RTL and not yet reached by a test. The UL
+  section table does not apply the late rule of the interface specification ("Time step against a
+  queued UL section"), because its symbol input is tied to zero at the top level. A UL section that
+  enters the table after the capture of its symbol has started, which only a forward time step
+  brings about, is sent in full if it enters before its layer's list is read, and its PRBs that were
+  looked up before it entered are combined with the weight row last held. A section that enters
+  after the list read is neither sent nor counted. The fix is to drive that input from the capture's
+  ended symbol.
 - Each of the four chains of the beamformer and combiner keeps its own copy of the sample skew
   registers, 768 flops per unit where one shared line would need 192, so that a chain is a part with
   no flop of the glue in front of it.
