@@ -115,6 +115,16 @@ package gfh_tb_pkg;
   int step_n_min = 0;
   int step_n_max = 1229;
 
+  // UL counters of the block and the model's figures that a step round changes
+  typedef struct {
+    longint sym_discard;
+    longint step_discard;
+    longint drops;
+    int model_sym_discard;
+    int model_flushed_unsent;
+    int model_drops;
+  } ul_tally_t;
+
   typedef struct {
     longint n_first;  // earliest and latest N
     longint n_last;

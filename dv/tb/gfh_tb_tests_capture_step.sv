@@ -121,16 +121,7 @@ module gfh_tb_tests_capture_step;
   endtask
 
   // Block counters and the model's figures that a round changes
-  typedef struct {
-    longint sym_discard;
-    longint step_discard;
-    longint drops;
-    int model_sym_discard;
-    int model_flushed_unsent;
-    int model_drops;
-  } tally_t;
-
-  task automatic take_tally(output tally_t tally);
+  task automatic take_tally(output ul_tally_t tally);
     longint value;
     /*verilator no_inline_task*/
     tb_top.u_env.counter(C_UL_SYM_DISCARD, tally.sym_discard);
@@ -150,7 +141,7 @@ module gfh_tb_tests_capture_step;
   endtask
 
   // Changes in a round, block against model
-  function automatic string tally_wrong(tally_t first, tally_t last);
+  function automatic string tally_wrong(ul_tally_t first, ul_tally_t last);
     string wrong;
     /*verilator no_inline_task*/
     wrong = "";
@@ -200,8 +191,8 @@ module gfh_tb_tests_capture_step;
     int made;
     int flushed;
     int frames_before;
-    tally_t first;
-    tally_t last;
+    ul_tally_t first;
+    ul_tally_t last;
     longint strobe_cyc;
     longint first_cyc;
     longint step_cyc;

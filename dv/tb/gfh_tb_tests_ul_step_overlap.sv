@@ -59,12 +59,7 @@ module gfh_tb_tests_ul_step_overlap;
     fork
       tb_top.u_rx_first.run();
     join_none
-    tb_top.u_phy.ul_active = 1;
-    while (tb_top.u_phy.ul_last_captured != x * 14) begin
-      if (tdiff(now_tb(), air_of(x * 14 + 2)) > 0) tb_fail("symbol 0 of the first slot not sent");
-      tb_top.u_env.wait_cycles(100);
-    end
-    tb_top.u_phy.ul_active = 0;
+    capture_through(x * 14, "first slot");
     failures = "";
   endtask
 
@@ -108,39 +103,11 @@ module gfh_tb_tests_ul_step_overlap;
     return total;
   endfunction
 
-  typedef struct {
-    longint sym_discard;
-    longint step_discard;
-    longint drops;
-    int model_sym_discard;
-    int model_flushed_unsent;
-    int model_drops;
-  } tally_t;
-
-  task automatic take_tally(output tally_t tally);
-    longint value;
-    /*verilator no_inline_task*/
-    tb_top.u_env.counter(C_UL_SYM_DISCARD, tally.sym_discard);
-    tb_top.u_env.counter(C_STEP_DISCARD, tally.step_discard);
-    tally.drops = 0;
-    tally.model_drops = 0;
-    for (int s = 0; s < NSTREAM; s++) begin
-      tb_top.u_env.counter(C_UL_STREAM + 4 * s + CU_TX_DROP_GRANT, value);
-      tally.drops += value;
-      tb_top.u_env.counter(C_UL_STREAM + 4 * s + CU_TX_DROP_RELEASE, value);
-      tally.drops += value;
-      tally.model_drops += int'(gfh_dpi_counter(C_UL_STREAM + 4 * s + CU_TX_DROP_GRANT)) +
-          tb_top.u_tests_capture_step.unsent_unflushed(s);
-    end
-    tally.model_sym_discard = int'(gfh_dpi_counter(C_UL_SYM_DISCARD));
-    tally.model_flushed_unsent = tb_top.u_tests_ul.flushed_unsent();
-  endtask
-
   // Counters of a round: every packet is sent, flushed or dropped, and a flushed frame that
   // reaches its release check after a forward step past its deadline counts in TX_DROP_RELEASE
   // instead of STEP_DISCARD, so the two are compared together.
-  function automatic string round_counts(tally_t first,
-                                         tally_t last);
+  function automatic string round_counts(ul_tally_t first,
+                                         ul_tally_t last);
     string wrong;
     longint block;
     longint model;
@@ -176,8 +143,8 @@ module gfh_tb_tests_ul_step_overlap;
     int m;
     int made;
     int flushed;
-    tally_t first;
-    tally_t last;
+    ul_tally_t first;
+    ul_tally_t last;
     longint strobe_cyc;
     longint first_a;
     longint last_a;
@@ -212,7 +179,7 @@ module gfh_tb_tests_ul_step_overlap;
     last_a = first_a + PRBS * BEATS_PER_PRB - 1;
     n_cyc = last_a + 1 + gap;
     plan_step(n_cyc, air_of(m + 1), edge_cyc, sec, ns);
-    take_tally(first);
+    tb_top.u_tests_capture_step.take_tally(first);
     gfh_dpi_ul_step(n_cyc);
     fork
       tb_top.u_timing.pps(sec, ns, pps_step, edge_cyc);
@@ -237,7 +204,7 @@ module gfh_tb_tests_ul_step_overlap;
     capture_through(m + 3, what);
     tb_top.u_tests_capture_step.wait_packets_out(cyc_now() + 4 * SENT_WAIT, what);
     tb_top.u_env.wait_cycles(SENT_WAIT);
-    take_tally(last);
+    tb_top.u_tests_capture_step.take_tally(last);
 
     // Every packet of a sent or counted, every packet of m and later sent
     wrong = round_counts(first, last);
@@ -295,8 +262,8 @@ module gfh_tb_tests_ul_step_overlap;
     int m;
     int made;
     int flushed;
-    tally_t first;
-    tally_t last;
+    ul_tally_t first;
+    ul_tally_t last;
     rx_frame frames[$];
     longint strobe_cyc;
     longint n_cyc;
@@ -314,7 +281,7 @@ module gfh_tb_tests_ul_step_overlap;
       frames.push_back(tb_top.u_env.cplane_frame(M_UL, 0, l, s + 1, k, 1, SECT_ID + l, 0, PRBS,
                                                  beams[l]));
     plan_step(n_cyc, air_of(m + 1), edge_cyc, sec, ns);
-    take_tally(first);
+    tb_top.u_tests_capture_step.take_tally(first);
     gfh_dpi_ul_step(n_cyc);
     fork
       tb_top.u_timing.pps(sec, ns, pps_step, edge_cyc);
@@ -334,7 +301,7 @@ module gfh_tb_tests_ul_step_overlap;
                         n_cyc));
     tb_top.u_tests_capture_step.wait_packets_out(cyc_now() + 4 * SENT_WAIT, what);
     tb_top.u_env.wait_cycles(SENT_WAIT);
-    take_tally(last);
+    tb_top.u_tests_capture_step.take_tally(last);
     wrong = round_counts(first, last);
     tb_top.u_tests_capture_step.model_packets(m, made, flushed);
     if (made != LAYERS || flushed != 0 || unsent_of(m) != 0)
@@ -381,8 +348,8 @@ module gfh_tb_tests_ul_step_overlap;
     int a;
     int made;
     int flushed;
-    tally_t first;
-    tally_t last;
+    ul_tally_t first;
+    ul_tally_t last;
     longint strobe_cyc;
     longint first_a;
     longint n1;
@@ -415,7 +382,7 @@ module gfh_tb_tests_ul_step_overlap;
     edge2 = n2 - tb_top.u_tests_race.step_latency + tb_top.u_tests_pop_race.time_skew;
     pos_tod(tadd(tadd(air_of(y * 14 + 4), LAND2), P - tb_top.u_tests_race.step_latency), 0, sec2,
             ns2);
-    take_tally(first);
+    tb_top.u_tests_capture_step.take_tally(first);
     gfh_dpi_ul_step(n1);
     fork
       begin
@@ -450,7 +417,7 @@ module gfh_tb_tests_ul_step_overlap;
     tb_top.u_tests_capture_step.wait_packets_out(cyc_now() + 4 * SENT_WAIT, what);
     tb_top.u_env.wait_cycles(SENT_WAIT);
     tb_top.u_env.counter(C_STEP_DISCARD, later);
-    take_tally(last);
+    tb_top.u_tests_capture_step.take_tally(last);
     wrong = round_counts(first, last);
     if (later != at_count)
       wrong = {wrong, $sformatf(" STEP_DISCARD %0d at N2 + %0d and %0d later;", at_count,
