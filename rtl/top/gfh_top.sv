@@ -187,6 +187,7 @@ module gfh_top
 
   // UL SECTION TABLE PORTS
   slot_idx_t                                                    ul_cons_slot;
+  logic           [       SYM_W-1:0]                            ul_open_sym;
   logic                                                         ul_cons_valid;
   logic                                                         ul_lk_req;
   logic           [       CAR_W-1:0]                            ul_lk_carrier;
@@ -521,7 +522,7 @@ module gfh_top
       .i_rec        (cp_rec),
       .i_cons_valid (ul_cons_valid),
       .i_cons_slot  (ul_cons_slot),
-      .i_open_sym   ('0),
+      .i_open_sym   (ul_open_sym),
       .i_hold       (1'b0),
       .o_busy       (),
       .i_lk_req     (ul_lk_req),
@@ -602,6 +603,7 @@ module gfh_top
       .o_rrx_tready       (o_rrx_tready),
       .o_cons_valid       (ul_cons_valid),
       .o_cons_slot        (ul_cons_slot),
+      .o_open_sym         (ul_open_sym),
       .o_lk_req           (ul_lk_req),
       .o_lk_carrier       (ul_lk_carrier),
       .o_lk_slot          (ul_lk_slot),

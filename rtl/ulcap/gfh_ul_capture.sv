@@ -19,6 +19,7 @@ module gfh_ul_capture
     // UL SECTION TABLE
     output logic                     o_cons_valid,
     output slot_idx_t                o_cons_slot,
+    output logic        [ SYM_W-1:0] o_open_sym,
     output logic                     o_lk_req,
     output logic        [ CAR_W-1:0] o_lk_carrier,
     output slot_idx_t                o_lk_slot,
@@ -243,6 +244,7 @@ module gfh_ul_capture
 
   assign o_cons_valid  = locked_r;
   assign o_cons_slot   = ended_slot_r;
+  assign o_open_sym    = ended_sym_r + 1'b1;
 
   // CAPTURE DECISION
   logic                 sym_first;
