@@ -121,8 +121,9 @@ Order Test                                                               Outcome
       taken with ``car_cfg_for_slot`` for the slot
 5     none of the above                                                  queued
 6     slot no longer ``c`` or ``c + 1`` when the lane takes the record   ``*_REJ_SLOT``
-7     DL only: slot ``c`` and ``start_sym`` below ``i_open_sym``, the    ``DL_REJ_LATE``
-      first symbol that play-out has not started
+7     slot ``c`` and ``start_sym`` below ``i_open_sym``, the first       ``*_REJ_LATE``
+      symbol that play-out has not started (DL) or whose capture
+      cannot have started (UL)
 8     ``end_prb`` not below the stream's size for the slot when the      ``*_REJ_RANGE``
       lane takes the record, the size being the carrier's ``prb``, or 0
       where the stream's layer is off
@@ -211,8 +212,12 @@ Hazards
   timeline chooses a new head after a step, its head registers hold other symbols, so it raises
   ``i_hold`` for all DL lanes until the new head and ``o_cons_slot`` are in place. The lanes report
   ``o_busy`` while they write, and the timeline counts a symbol only when the lanes that were
-  writing as it started have finished, and walks passed-over symbols only when no lane writes. The
-  UL instance ties ``i_open_sym`` to 0 and never rejects a record by test 7.
+  writing as it started have finished, and walks passed-over symbols only when no lane writes.
+- A forward step can likewise leave a UL record in its queue after capture of its first symbol
+  may have started. The capture drives ``i_open_sym`` of the UL instance with the symbol after the
+  last ended one, from the same register as ``o_cons_slot``, so test 7 rejects such a record. A UL
+  section written while capture reads its symbol would otherwise have its earlier PRBs combined
+  with another weight row, or be neither sent nor counted.
 - A carrier can shrink or lose a layer for a queued record's slot, so the lane also repeats the
   range test (test 8). ``gfh_sect_table`` registers, for every stream, the size of ``c`` and of
   ``c + 1`` from ``car_cfg_for_slot`` beside the consumer slot registers, as the stream's size in

@@ -220,6 +220,9 @@ Outputs to the scheduler and the tables
    * - ``o_cons_valid``, ``o_cons_slot``
      - locked, and the slot of the air symbol that ended last. This is the slot whose data is on the
        port, and it moves on even while no data arrives.
+   * - ``o_open_sym``
+     - the symbol after the air symbol that ended last, 14 once symbol 13 has ended. The UL section
+       table rejects a section of ``o_cons_slot`` that starts below it as late.
    * - ``o_flush``
      - ``i_tb.step`` delayed by one cycle
    * - ``o_rrx_tready``
