@@ -468,14 +468,14 @@ no slew or capacitance violation and no TNS, except where the verdict says other
      - 4.9 GB
      - pass
    * - ``gfh_bfp_comp`` (part)
-     - 97098bb
+     - 75657f7
      - 19,050
      - 2,521
      - 39.9 %
      - 308.0
      - 46.1
-     - 93 min
-     - 7.3 GB
+     - 40 min
+     - 6.8 GB
      - pass
    * - ``gfh_playout``
      - 156cc9e
@@ -528,15 +528,15 @@ no slew or capacitance violation and no TNS, except where the verdict says other
      - 12.2 GB
      - pass
    * - ``gfh_sect_lane_ul`` (part)
-     - 0171113
-     - –
-     - –
-     - –
-     - –
-     - –
-     - 87 min to the final report
-     - 12.7 GB
-     - routed with no violation, stopped on an open VSS grid
+     - 75657f7
+     - 24,715
+     - 11,038
+     - 31.9 %
+     - 90.6
+     - 37.7
+     - 47 min
+     - 12.2 GB
+     - pass
    * - ``gfh_sect_table_dl_glue``
      - ecf5184
      - –
