@@ -598,7 +598,7 @@ and 126 minutes. Their abstract views were not kept, so the glue runs take those
 
 The rows of commit 97098bb were made in a clone of that commit and checked with the
 ``syn/pnr_check.tcl`` of commit 74d3646, which also fails a run on a slew or capacitance violation.
-Their RTL has not changed since. The reset ports of the time base, the decompressor, the play-out
+The RTL of the time base and the decompressor has not changed since. The reset ports of the time base, the decompressor, the play-out
 and the DL section lane keep at least 485.8 ps of setup and 52.5 ps of hold slack. The DL section
 lane, at 20 % utilization, peaked at 12.2 GB in detailed routing.
 
@@ -627,7 +627,8 @@ than 1,000 instances listed), and VDD is connected throughout. The rows of the U
 row narrower than 3 µm (724 rows), where 2 µm left 4,335 of 5,085 rows narrower than that. Its run
 on commit e740ace, beside the transmit scheduler, was stopped in the first iteration of detailed
 routing when the machine ran out of memory (12.4 GB in that step), so the new rows have no routed
-figures. Its glue run has not been started.
+figures. On commit 75657f7, on four cores beside ``gfh_bfp_comp`` alone, it passes with a peak of
+12.2 GB.
 
 On commit ecf5184 the DL section table glue stopped in macro placement (MPL-0045), with eight lanes
 of 178.5 × 178.5 µm in a core of 800 × 800 µm. The glue runs now place the lanes in the floorplan
@@ -648,6 +649,8 @@ What was run
 - ``make pnr`` on commit e740ace for the egress, the transmit scheduler, the ingress and the UL
   section lane, two runs at a time on four cores each. The first three pass. The UL lane was
   stopped by the machine's memory in detailed routing.
+- ``make pnr`` on commit 75657f7 for the UL section lane and ``gfh_bfp_comp``, two runs at a time
+  on four cores each on an otherwise idle machine. Both pass.
 - No run of the UL section table glue, the UL capture glue, the CSR, the jitter buffer or the weight
   stores has finished on the current RTL. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.
