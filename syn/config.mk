@@ -105,8 +105,12 @@ endif
 # MACRO HALO
 # The macro placer sets RAM macros against the core edge. With a 2 um halo the channel between a
 # macro and the pins on that edge overflowed in global routing (the play-out), so RAM macros keep
-# 6 um. The parts of a glue run keep 2 um, because their channels carry only the glue.
+# 6 um. The parts of a glue run keep 2 um, because their channels carry only the glue. The UL
+# capture glue also holds the RAM macros of the capture buffer, and with 2 um a hold buffer of an
+# input port on the core edge above a column of them found no row within reach, so it keeps 6 um.
 ifeq ($(GFH_PARTS),)
+export MACRO_PLACE_HALO = 6 6
+else ifeq ($(GFH_UNIT),gfh_ul_capture_glue)
 export MACRO_PLACE_HALO = 6 6
 else
 export MACRO_PLACE_HALO = 2 2
