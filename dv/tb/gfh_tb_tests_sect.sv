@@ -418,25 +418,14 @@ module gfh_tb_tests_sect;
 
   // UL BEAM COMMIT AGAINST THE BOUNDARY
   // The UL boundary is the first radio RX beat of symbol 0, which the PHY model sends a fixed
-  // latency after the strobe of symbol 1. A monitor checks that beat's cycle.
-  longint rrx_sym0_start = -1;
+  // latency after the strobe of symbol 1. The first-beat monitor of the testbench checks its cycle.
+  // The probe tests reach that monitor through the two names below.
+  longint rrx_sym0_start;
+  assign rrx_sym0_start = tb_top.u_rx_first.at[0][0];
 
   task automatic rrx_monitor();
-    bit in_packet;
     /*verilator no_inline_task*/
-    in_packet = 0;
-    forever begin
-      @(posedge tb_top.clk);
-      if (tb_top.rst_n !== 1'b1) begin
-        in_packet = 0;
-        continue;
-      end
-      if (tb_top.rrx_tvalid === 1'b1 && tb_top.rrx_tready === 1'b1) begin
-        if (!in_packet && tb_top.rrx_tuser[7:4] == 4'd0 && tb_top.rrx_tuser[0] == 1'b0)
-          rrx_sym0_start = cyc_now() - 1;
-        in_packet = !tb_top.rrx_tlast;
-      end
-    end
+    tb_top.u_rx_first.run();
   endtask
 
   // Waits until capture of a symbol has started and its packets have left
@@ -473,7 +462,7 @@ module gfh_tb_tests_sect;
     tb_top.u_env.commit(M_UL, slot0);
     tb_top.u_phy.ul_active = 1;
     fork
-      rrx_monitor();
+      tb_top.u_rx_first.run();
     join_none
     tb_top.u_env.lock_before(slot0 * 14, LOCK_LEAD);
     tb_top.u_env.wait_now(tadd(air_of(slot0 * 14 + 1), tb_top.u_phy.ul_latency + 200));
@@ -495,11 +484,11 @@ module gfh_tb_tests_sect;
       commit_race(M_UL, slot, boundary_cyc, boundary_pos, offset, in_time);
 
       wait_ul_sent(slot * 14);
-      if (rrx_sym0_start != boundary_cyc)
+      if (tb_top.u_rx_first.at[0][0] != boundary_cyc)
         tb_fail($sformatf(
                 "%s: symbol 0 started on radio RX in cycle %0d, boundary taken as %0d",
                 what,
-                rrx_sym0_start,
+                tb_top.u_rx_first.at[0][0],
                 boundary_cyc
                 ));
       late = gfh_dpi_commit_pending(M_UL) != 0;

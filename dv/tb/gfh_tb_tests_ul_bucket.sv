@@ -30,8 +30,6 @@ module gfh_tb_tests_ul_bucket;
   localparam int HEAD_CHANGE_MAX = 1200;  // cycles after the first jumbo frame starts at the port
   localparam int HEAD_DROP_WAIT = 300;
 
-  longint first_beat_at[NCARRIER][16];
-
   // FRAMES STARTED ON MAC TX: the core cycle and stream of the last one, from the header's second
   // byte in the second beat of an untagged frame
   longint mac_start_cyc;
@@ -49,20 +47,6 @@ module gfh_tb_tests_ul_bucket;
           mac_start_cyc = cyc_now();
         end
         beat = tb_top.mac_tx_tlast === 1'b1 ? 0 : beat + 1;
-      end
-    end
-  endtask
-
-  task automatic rx_monitor();
-    bit in_packet;
-    /*verilator no_inline_task*/
-    in_packet = 0;
-    forever begin
-      @(posedge tb_top.clk);
-      if (tb_top.rrx_tvalid === 1'b1 && tb_top.rrx_tready === 1'b1) begin
-        if (!in_packet)
-          first_beat_at[int'(tb_top.rrx_tuser[0])][int'(tb_top.rrx_tuser[7:4])] = cyc_now() - 1;
-        in_packet = tb_top.rrx_tlast !== 1'b1;
       end
     end
   endtask
@@ -151,7 +135,7 @@ module gfh_tb_tests_ul_bucket;
     tb_top.u_env.commit(M_UL, SLOT);
     tb_top.u_phy.ul_active = 1;
     fork
-      rx_monitor();
+      tb_top.u_rx_first.run();
       mac_monitor();
     join_none
 
@@ -176,8 +160,8 @@ module gfh_tb_tests_ul_bucket;
     follow(A_ETH_MTU, 1500);
 
     // MTU and bucket just after the first beat of the second symbol
-    while (first_beat_at[0][change_sym%14] < change_strobe) @(posedge tb_top.clk);
-    change_first = first_beat_at[0][change_sym%14];
+    while (tb_top.u_rx_first.at[0][change_sym%14] < change_strobe) @(posedge tb_top.clk);
+    change_first = tb_top.u_rx_first.at[0][change_sym%14];
     tb_top.u_env.reg_write(A_ETH_SA_HI, {16'h0, src_mac[47:32]});
     outcome = gfh_dpi_cfg_write(A_ETH_SA_HI, {16'h0, src_mac[47:32]}, 1,
                                 slot_of_sym(sym_at(now_tb())));
@@ -308,8 +292,8 @@ module gfh_tb_tests_ul_bucket;
     // The change once the first frame has started
     tb_top.u_env.wait_now(tadd(air_of(sym + 1), P - 1000));
     strobe = cyc_of(air_of(sym + 1), cyc_now());
-    while (first_beat_at[0][HEAD_NUM] < strobe) @(posedge tb_top.clk);
-    while (mac_start_cyc < first_beat_at[0][HEAD_NUM] + PRBS * BEATS_PER_PRB)
+    while (tb_top.u_rx_first.at[0][HEAD_NUM] < strobe) @(posedge tb_top.clk);
+    while (mac_start_cyc < tb_top.u_rx_first.at[0][HEAD_NUM] + PRBS * BEATS_PER_PRB)
       @(posedge tb_top.clk);
     started = mac_start_cyc;
     waiting = mac_start_stream == 0 ? 1 : 0;
