@@ -84,49 +84,6 @@ module gfh_tb_tests_pop_race;
   int rounds_at[int];  // rounds run, per offset
   bit pps_step;
 
-  // O_IRQ RISE
-  longint rise_cyc;
-  bit rise_armed;
-  bit monitor_on;
-
-  task automatic irq_monitor();
-    bit last;
-    /*verilator no_inline_task*/
-    last = 1;
-    forever begin
-      @(posedge tb_top.clk);
-      if (rise_armed && tb_top.irq === 1'b1 && !last) begin
-        rise_cyc   = cyc_now() - 1;
-        rise_armed = 0;
-      end
-      last = tb_top.irq === 1'b1;
-    end
-  endtask
-
-  // Clears IRQ_STATUS and arms the monitor for the next rise
-  task automatic arm_rise(string what);
-    /*verilator no_inline_task*/
-    if (!monitor_on) begin
-      monitor_on = 1;
-      fork
-        irq_monitor();
-      join_none
-    end
-    tb_top.u_env.reg_write(A_IRQ_STATUS, '1);
-    tb_top.u_env.wait_cycles(2);
-    if (tb_top.irq !== 1'b0) tb_fail({what, ": o_irq high after IRQ_STATUS was cleared"});
-    rise_cyc   = -1;
-    rise_armed = 1;
-  endtask
-
-  task automatic wait_rise(longint from_cyc, string what);
-    /*verilator no_inline_task*/
-    while (rise_cyc < 0) begin
-      if (cyc_now() > from_cyc + RISE_WAIT) tb_fail({what, ": o_irq never rose for the overlap"});
-      @(posedge tb_top.clk);
-    end
-  endtask
-
   // COMMON STEPS
   task automatic wait_after(longint pos);
     /*verilator no_inline_task*/
@@ -323,7 +280,7 @@ module gfh_tb_tests_pop_race;
     if (!pps_step) tb_fail({what, ": forward step not seen by the testbench"});
     wait_after(tadd(air_of(x * 14), P - DL_SEND_LEAD));
     tb_top.u_mac.wait_rx_idle();
-    arm_rise(what);
+    tb_top.u_irq_rise.arm(what);
 
     // Busy section, overlap and target, back to back on the phase grid
     busy = cplane(M_DL, layer, x, 0, 14, 1, 0, BUSY_PRBS, beams[layer], 1);
@@ -343,7 +300,7 @@ module gfh_tb_tests_pop_race;
     tb_top.u_mac.send(overlap);
     tb_top.u_mac.send(target);
     car_write(push_cyc + write_rel, new_prb, new_width, what, ready_cyc);
-    wait_rise(push_cyc, what);
+    tb_top.u_irq_rise.wait_rise(push_cyc, RISE_WAIT, what);
     if (!pps_step) tb_fail({what, ": backward step not seen by the testbench"});
     if (target.last_cyc == 0 || target.last_cyc + ARRIVAL_GUARD > edge_cyc)
       tb_fail({what, ": the target arrived too close to the backward step"});
@@ -357,7 +314,7 @@ module gfh_tb_tests_pop_race;
     // The target is due to leave its queue 3 cycles before o_irq rises for the overlap, as the
     // calibration round found it unless the write's PREADY came just before the overlap was due,
     // and it leaves a cycle later when it is due in the cycle after PREADY.
-    due_cyc  = rise_cyc - 3;
+    due_cyc  = tb_top.u_irq_rise.rise_cyc - 3;
     pred_cyc = due_rel < 0 ? due_cyc : push_cyc + due_rel;
     if (due_cyc != pred_cyc && !(due_cyc == pred_cyc + 1 && ready_cyc + 1 < pred_cyc))
       tb_fail($sformatf(
@@ -526,7 +483,7 @@ module gfh_tb_tests_pop_race;
     if (!pps_step) tb_fail({what, ": forward step not seen by the testbench"});
     wait_after(tadd(s_pos, UL_SEND_AT));
     tb_top.u_mac.wait_rx_idle();
-    arm_rise(what);
+    tb_top.u_irq_rise.arm(what);
 
     // Fillers, overlap and target, back to back on the phase grid
     fillers.push_back(cplane(M_UL, layer, x, 0, 14, 1, 0, UL_BUSY_PRBS, beams[layer], 1));
@@ -572,8 +529,8 @@ module gfh_tb_tests_pop_race;
     tb_top.u_timing.pps(sec, ns, pps_step, edge2);
     if (!pps_step) tb_fail({what, ": forward step not seen by the testbench"});
     step_cyc = edge2 + tb_top.u_tests_race.step_latency - time_skew;
-    wait_rise(push_cyc, what);
-    take_cyc = rise_cyc - 3;
+    tb_top.u_irq_rise.wait_rise(push_cyc, RISE_WAIT, what);
+    take_cyc = tb_top.u_irq_rise.rise_cyc - 3;
     offset = int'(step_cyc - take_cyc);
     take_out = int'(take_cyc - push_cyc);
 

@@ -303,7 +303,7 @@ module gfh_tb_tests_sect_timing;
     tb_top.u_env.send_uplane(0, 0, x * 14 + HEAD_SYM, BUSY_PRBS / 2, BUSY_PRBS / 2);
     tb_top.u_env.wait_rx_idle();
     read_counts(opening);
-    tb_top.u_tests_step_head.arm_rise(what);
+    tb_top.u_irq_rise.arm(what);
 
     busy.push_back(tb_top.u_env.cplane_frame(M_DL, 0, 0, x, 0, 14, 1, 0, BUSY_PRBS, HEAD_BEAM));
     for (int i = 0; i < FILLERS; i++)
@@ -331,16 +331,13 @@ module gfh_tb_tests_sect_timing;
     dut_time(at_cyc, at_pos);
     s_cyc = at_cyc + tdiff(start_pos, at_pos) + 4;
     s_error = int'(s_cyc - s_plan);
-    while (tb_top.u_tests_step_head.rise_cyc < 0) begin
-      if (cyc_now() > push_cyc + RISE_WAIT) tb_fail({what, ": o_irq never rose for the overlap"});
-      @(posedge tb_top.clk);
-    end
-    take_cyc = tb_top.u_tests_step_head.rise_cyc - 3;
+    tb_top.u_irq_rise.wait_rise(push_cyc, RISE_WAIT, what);
+    take_cyc = tb_top.u_irq_rise.rise_cyc - 3;
     read_counts(closing);
     tb_info($sformatf(
             "%s: o_irq rose %0d cycles after the frames were queued, the target's last MAC beat %0d after, with %0d late, %0d slot and %0d overlap rejections",
             what,
-            tb_top.u_tests_step_head.rise_cyc - push_cyc,
+            tb_top.u_irq_rise.rise_cyc - push_cyc,
             target.last_cyc - push_cyc,
             closing.rej_late - opening.rej_late,
             closing.rej_slot - opening.rej_slot,

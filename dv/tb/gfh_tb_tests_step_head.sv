@@ -101,8 +101,6 @@ module gfh_tb_tests_step_head;
   bit packet_open;
   bit monitor_on;
 
-  longint rise_cyc;
-  bit rise_armed;
   bit pps_step;
   int step_latency;
   int first_beat_lat = -1;  // play-out start to first radio TX beat, from normal play-out
@@ -146,20 +144,6 @@ module gfh_tb_tests_step_head;
     end
   endtask
 
-  task automatic irq_monitor();
-    bit last;
-    /*verilator no_inline_task*/
-    last = 1;
-    forever begin
-      @(posedge tb_top.clk);
-      if (rise_armed && tb_top.irq === 1'b1 && !last) begin
-        rise_cyc   = cyc_now() - 1;
-        rise_armed = 0;
-      end
-      last = tb_top.irq === 1'b1;
-    end
-  endtask
-
   // COMMON STEPS
   // Carrier 0 alone at 273 PRBs and one layer. Its beam is committed for the slot before the first
   // round, whose symbol 0 then plays, because a step that passed over the boundary of the target
@@ -184,7 +168,7 @@ module gfh_tb_tests_step_head;
       monitor_on = 1;
       fork
         rtx_monitor();
-        irq_monitor();
+        tb_top.u_irq_rise.run();
       join_none
     end
     tb_top.u_tests_race.measure_step_latency();
@@ -240,15 +224,6 @@ module gfh_tb_tests_step_head;
     cyc = cyc_now() + PLAN_LEAD;
     return ((cyc + PHASE - 1) / PHASE) * PHASE;
   endfunction
-
-  task automatic arm_rise(string what);
-    /*verilator no_inline_task*/
-    tb_top.u_env.reg_write(A_IRQ_STATUS, '1);
-    tb_top.u_env.wait_cycles(2);
-    if (tb_top.irq !== 1'b0) tb_fail({what, ": o_irq high after IRQ_STATUS was cleared"});
-    rise_cyc   = -1;
-    rise_armed = 1;
-  endtask
 
   task automatic stream_counter(int offset, output longint value);
     /*verilator no_inline_task*/
@@ -350,7 +325,7 @@ module gfh_tb_tests_step_head;
     wait_after(tadd(air_x, P - WALK_SEND_LEAD));
     tb_top.u_mac.wait_rx_idle();
     read_counts(opening);
-    arm_rise(what);
+    tb_top.u_irq_rise.arm(what);
 
     busy = tb_top.u_env.cplane_frame(M_DL, 0, 0, x, 0, 14, 1, 0, BUSY_PRBS, BEAM);
     overlap = tb_top.u_env.cplane_frame(M_DL, 0, 0, x, OVERLAP_SYM, 1, 2, 0, 4, BEAM);
@@ -373,11 +348,8 @@ module gfh_tb_tests_step_head;
     tb_top.u_mac.send(busy);
     tb_top.u_mac.send(overlap);
     tb_top.u_mac.send(target);
-    while (rise_cyc < 0) begin
-      if (cyc_now() > push_cyc + RISE_WAIT) tb_fail({what, ": o_irq never rose for the overlap"});
-      @(posedge tb_top.clk);
-    end
-    take_cyc = rise_cyc - 3;
+    tb_top.u_irq_rise.wait_rise(push_cyc, RISE_WAIT, what);
+    take_cyc = tb_top.u_irq_rise.rise_cyc - 3;
     while (cyc_now() < edge_cyc + 1400) @(posedge tb_top.clk);
     if (!pps_step) tb_fail({what, ": step not seen by the testbench"});
     if (target.last_cyc == 0 || target.last_cyc + ARRIVAL_GUARD > edge_cyc)

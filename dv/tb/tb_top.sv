@@ -186,6 +186,7 @@ module tb_top;
   // state in other modules, which Verilator reports as IMPURE, so each file turns that off.
   gfh_tb_env u_env ();
   gfh_tb_rx_first u_rx_first ();
+  gfh_tb_irq_rise u_irq_rise ();
   gfh_tb_tests_time u_tests_time ();
   gfh_tb_tests_dl u_tests_dl ();
   gfh_tb_tests_ul u_tests_ul ();
