@@ -392,6 +392,22 @@ module gfh_tb_env;
     end
   endtask
 
+  // Counters of a DL stream and the DL section-table rejections
+  task automatic read_dl_counts(int stream, output dl_counts_t counts);
+    int base;
+    /*verilator no_inline_task*/
+    base = C_DL_STREAM + 8 * stream;
+    counter(base + CD_MISSING, counts.missing);
+    counter(base + CD_UNSCHEDULED, counts.unscheduled);
+    counter(base + CD_EARLY, counts.early);
+    counter(base + CD_LATE, counts.late);
+    counter(base + CD_DUPLICATE, counts.duplicate);
+    counter(C_DL_REJ_LATE, counts.rej_late);
+    counter(C_DL_REJ_OVERLAP, counts.rej_overlap);
+    counter(C_DL_REJ_SLOT, counts.rej_slot);
+    counter(C_UNDERRUN, counts.underrun);
+  endtask
+
   task automatic check_time_steps();
     /*verilator no_inline_task*/
     expect_counter(C_TIME_STEP, expected_steps, "time steps");

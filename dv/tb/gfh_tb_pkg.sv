@@ -125,6 +125,19 @@ package gfh_tb_pkg;
     int model_drops;
   } ul_tally_t;
 
+  // DL counters of one stream and the DL section table that a step round changes
+  typedef struct {
+    longint missing;
+    longint unscheduled;
+    longint early;
+    longint late;
+    longint duplicate;
+    longint rej_late;
+    longint rej_overlap;
+    longint rej_slot;
+    longint underrun;
+  } dl_counts_t;
+
   typedef struct {
     longint n_first;  // earliest and latest N
     longint n_last;

@@ -61,18 +61,6 @@ module gfh_tb_tests_sect_timing;
   int s_error = 0;  // S less its plan, from the last round; the next plan takes it off
   int rounds_at[int];
 
-  typedef struct {
-    longint missing;
-    longint unscheduled;
-    longint early;
-    longint late;
-    longint duplicate;
-    longint rej_late;
-    longint rej_overlap;
-    longint rej_slot;
-    longint underrun;
-  } counts_t;
-
   // COUNTERS
   // Every counter the model predicts but two, read through APB and compared
   task automatic check_model_except(int skip_a, int skip_b, string where);
@@ -231,20 +219,6 @@ module gfh_tb_tests_sect_timing;
     at_pos = longint'(value[30:0]);
   endtask
 
-  // Counters of stream 0, the only DL stream enabled
-  task automatic read_counts(output counts_t counts);
-    /*verilator no_inline_task*/
-    tb_top.u_env.counter(C_DL_STREAM + CD_MISSING, counts.missing);
-    tb_top.u_env.counter(C_DL_STREAM + CD_UNSCHEDULED, counts.unscheduled);
-    tb_top.u_env.counter(C_DL_STREAM + CD_EARLY, counts.early);
-    tb_top.u_env.counter(C_DL_STREAM + CD_LATE, counts.late);
-    tb_top.u_env.counter(C_DL_STREAM + CD_DUPLICATE, counts.duplicate);
-    tb_top.u_env.counter(C_DL_REJ_LATE, counts.rej_late);
-    tb_top.u_env.counter(C_DL_REJ_OVERLAP, counts.rej_overlap);
-    tb_top.u_env.counter(C_DL_REJ_SLOT, counts.rej_slot);
-    tb_top.u_env.counter(C_UNDERRUN, counts.underrun);
-  endtask
-
   // Offsets still to be run, nearest the rule's edge first
   function automatic int next_offset();
     /*verilator no_inline_task*/
@@ -287,8 +261,8 @@ module gfh_tb_tests_sect_timing;
     bit rejected;
     bit expect_reject;
     longint expected_missing;
-    counts_t opening;
-    counts_t closing;
+    dl_counts_t opening;
+    dl_counts_t closing;
     rx_frame busy[$];
     rx_frame overlap;
     rx_frame target;
@@ -302,7 +276,7 @@ module gfh_tb_tests_sect_timing;
     tb_top.u_env.send_uplane(0, 0, x * 14 + HEAD_SYM, 0, BUSY_PRBS / 2);
     tb_top.u_env.send_uplane(0, 0, x * 14 + HEAD_SYM, BUSY_PRBS / 2, BUSY_PRBS / 2);
     tb_top.u_env.wait_rx_idle();
-    read_counts(opening);
+    tb_top.u_env.read_dl_counts(0, opening);
     tb_top.u_irq_rise.arm(what);
 
     busy.push_back(tb_top.u_env.cplane_frame(M_DL, 0, 0, x, 0, 14, 1, 0, BUSY_PRBS, HEAD_BEAM));
@@ -333,7 +307,7 @@ module gfh_tb_tests_sect_timing;
     s_error = int'(s_cyc - s_plan);
     tb_top.u_irq_rise.wait_rise(push_cyc, RISE_WAIT, what);
     take_cyc = tb_top.u_irq_rise.rise_cyc - 3;
-    read_counts(closing);
+    tb_top.u_env.read_dl_counts(0, closing);
     tb_info($sformatf(
             "%s: o_irq rose %0d cycles after the frames were queued, the target's last MAC beat %0d after, with %0d late, %0d slot and %0d overlap rejections",
             what,
@@ -369,7 +343,7 @@ module gfh_tb_tests_sect_timing;
     // The slot plays out and its symbols are counted
     tb_top.u_tests_step_head.wait_after(tadd(tb_top.u_tests_step_head.start_pos_of((x + 1) * 14),
                                              1000));
-    read_counts(closing);
+    tb_top.u_env.read_dl_counts(0, closing);
     rejected = closing.rej_late != opening.rej_late;
     limit_cyc = cyc_now() - 1000;
     tb_info($sformatf(

@@ -225,36 +225,6 @@ module gfh_tb_tests_step_head;
     return ((cyc + PHASE - 1) / PHASE) * PHASE;
   endfunction
 
-  task automatic stream_counter(int offset, output longint value);
-    /*verilator no_inline_task*/
-    tb_top.u_env.counter(C_DL_STREAM + 8 * STREAM + offset, value);
-  endtask
-
-  typedef struct {
-    longint missing;
-    longint unscheduled;
-    longint early;
-    longint late;
-    longint duplicate;
-    longint rej_late;
-    longint rej_overlap;
-    longint rej_slot;
-    longint underrun;
-  } counts_t;
-
-  task automatic read_counts(output counts_t counts);
-    /*verilator no_inline_task*/
-    stream_counter(CD_MISSING, counts.missing);
-    stream_counter(CD_UNSCHEDULED, counts.unscheduled);
-    stream_counter(CD_EARLY, counts.early);
-    stream_counter(CD_LATE, counts.late);
-    stream_counter(CD_DUPLICATE, counts.duplicate);
-    tb_top.u_env.counter(C_DL_REJ_LATE, counts.rej_late);
-    tb_top.u_env.counter(C_DL_REJ_OVERLAP, counts.rej_overlap);
-    tb_top.u_env.counter(C_DL_REJ_SLOT, counts.rej_slot);
-    tb_top.u_env.counter(C_UNDERRUN, counts.underrun);
-  endtask
-
   function automatic int count_ones(bit [PRB-1:0] bits, int first, int count);
     int total;
     /*verilator no_inline_task*/
@@ -313,8 +283,8 @@ module gfh_tb_tests_step_head;
     bit rejected;
     longint expected_missing;
     longint expected_unscheduled;
-    counts_t opening;
-    counts_t closing;
+    dl_counts_t opening;
+    dl_counts_t closing;
     rx_frame busy;
     rx_frame overlap;
     rx_frame target;
@@ -324,7 +294,7 @@ module gfh_tb_tests_step_head;
     jump_to(tadd(air_x, P - WALK_ROUND_LEAD), what);
     wait_after(tadd(air_x, P - WALK_SEND_LEAD));
     tb_top.u_mac.wait_rx_idle();
-    read_counts(opening);
+    tb_top.u_env.read_dl_counts(STREAM, opening);
     tb_top.u_irq_rise.arm(what);
 
     busy = tb_top.u_env.cplane_frame(M_DL, 0, 0, x, 0, 14, 1, 0, BUSY_PRBS, BEAM);
@@ -366,7 +336,7 @@ module gfh_tb_tests_step_head;
     tb_top.u_env.send_uplane(0, 0, x * 14 + 2, 0, BUSY_PRBS);
     tb_top.u_env.send_uplane(0, 0, x * 14 + 2, BUSY_PRBS, TARGET_PRBS);
     wait_after(tadd(start_pos_of((x + 1) * 14), 1000));
-    read_counts(closing);
+    tb_top.u_env.read_dl_counts(STREAM, closing);
     rejected = closing.rej_late != opening.rej_late;
     limit_cyc = cyc_now() - 1000;
 
@@ -491,8 +461,8 @@ module gfh_tb_tests_step_head;
     bit played;
     longint expected_missing;
     longint expected_underrun;
-    counts_t opening;
-    counts_t closing;
+    dl_counts_t opening;
+    dl_counts_t closing;
     logic [31:0] irq_status;
     /*verilator no_inline_task*/
     m = y * 14 + (backward ? BACK_OLD_SYM : OLD_SYM);
@@ -512,7 +482,7 @@ module gfh_tb_tests_step_head;
     end
     tb_top.u_mac.wait_rx_idle();
     tb_top.u_env.reg_write(A_IRQ_STATUS, '1);
-    read_counts(opening);
+    tb_top.u_env.read_dl_counts(STREAM, opening);
 
     // Hold once left beats remain, step during the hold
     while (!(packet_open && current.sym == m % 14 && current.beats >= PACKET_BEATS - left)) begin
@@ -547,7 +517,7 @@ module gfh_tb_tests_step_head;
     // Past the symbol after the candidate
     cand_cyc = edge_cyc + tdiff(start_pos_of(cand), land);
     tb_top.u_env.wait_cycles(cand_cyc + 21920 + PACKET_BEATS + 2000 - cyc_now());
-    read_counts(closing);
+    tb_top.u_env.read_dl_counts(STREAM, closing);
     tb_top.u_env.reg_read(A_IRQ_STATUS, irq_status);
 
     old_index = -1;
@@ -681,8 +651,8 @@ module gfh_tb_tests_step_head;
     longint n_cyc;
     longint sec;
     int unsigned ns;
-    counts_t opening;
-    counts_t closing;
+    dl_counts_t opening;
+    dl_counts_t closing;
     /*verilator no_inline_task*/
     watchdog_cycles = 1_000_000;
     z = 3700;
@@ -698,7 +668,7 @@ module gfh_tb_tests_step_head;
     tb_top.u_env.send_uplane(0, 0, m, 0, PRB);
     tb_top.u_mac.wait_rx_idle();
     tb_top.u_env.reg_write(A_IRQ_STATUS, '1);
-    read_counts(opening);
+    tb_top.u_env.read_dl_counts(STREAM, opening);
 
     // m held past its air time, then the step back
     while (!(packet_open && current.sym == m % 14 && current.beats >= PACKET_BEATS - LATE_LEFT)) begin
@@ -726,7 +696,7 @@ module gfh_tb_tests_step_head;
     tb_top.u_env.wait_cycles(HEAD_WINDOW + HEAD_SETTLE);
     tb_top.u_env.send_uplane(0, 0, m + 6, 1, 1);
     tb_top.u_env.wait_now(tadd(start_pos_of(m + 7), 1000));
-    read_counts(closing);
+    tb_top.u_env.read_dl_counts(STREAM, closing);
 
     index = find_packet((m + 6) % 14, n_cyc, cyc_now());
     if (index < 0) tb_fail({what, ": the symbol 6 after it never reached radio TX"});
