@@ -184,6 +184,23 @@ module gfh_tb_env;
     cfg_shaper(20000, 18000);
   endtask
 
+  // UL bring-up of one carrier: the DL window of the bring-up scripts, the UL window given, a
+  // 20 Gb/s shaper, MTU 1,500 or 9,000, and random UL rows of the beams committed for a slot.
+  // Capture and lock are left to the test.
+  task automatic ul_bringup(int c, int prb, int layers, int width, int unsigned open_ns,
+                            int unsigned close_ns, int unsigned txwin_ns, int unsigned guard_ns,
+                            int beams[$], int slot, bit jumbo_mtu = 0);
+    /*verilator no_inline_task*/
+    power_on();
+    cfg_carrier(c, prb, layers, width);
+    cfg_win_dl(125000, 40000, 30000);
+    cfg_win_ul(open_ns, close_ns, txwin_ns, guard_ns);
+    cfg_shaper(20000, 18000);
+    cfg_mtu(jumbo_mtu);
+    foreach (beams[i]) weight_row_random(M_UL, c, beams[i]);
+    commit(M_UL, slot);
+  endtask
+
   // BEAM WEIGHTS
   task automatic weight_write(int dir, int c, int beam, int ant, logic [31:0] value);
     bit err;

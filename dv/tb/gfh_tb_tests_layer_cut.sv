@@ -34,7 +34,6 @@ module gfh_tb_tests_layer_cut;
   // Uplink: the queue-holding sections of the UL range test, on the layer that is cut
   localparam int UL_PRB = 80;
   localparam int UL_KEPT = 3;
-  localparam int UL_OPEN_NS = 464323;  // 285,280 cycles, the largest the UL_OPEN rule allows
   localparam int AHEAD = 56;  // sections of slot x, one PRB each, in front of the marker
   localparam int BEHIND = 64;  // sections of slot x - 1, the most one layer-symbol takes
   localparam int BEHIND_FIRST = 2;  // they cover symbols 2 to 13
@@ -46,7 +45,7 @@ module gfh_tb_tests_layer_cut;
   localparam int WRITE_AFTER = 200;  // CAR_CFG0 write after the first edge
   localparam int MARKER_WAIT = 8000;
 
-  int beams[NLAYER] = '{17, 100, 511, 1023};
+  int beams[$] = '{17, 100, 511, 1023};
   logic [31:0] rdata;
   bit err;
   bit step;
@@ -331,14 +330,7 @@ module gfh_tb_tests_layer_cut;
     s_pos = air_of((x - 1) * 14);
 
     // Carrier 0 with 4 layers, the widest UL window, weights committed for slot x - 1
-    tb_top.u_env.power_on();
-    tb_top.u_env.cfg_carrier(0, UL_PRB, NLAYER, WIDTH);
-    tb_top.u_env.cfg_win_dl(125000, 40000, 30000);
-    tb_top.u_env.cfg_win_ul(UL_OPEN_NS, 0, 30000, 2000);
-    tb_top.u_env.cfg_shaper(20000, 18000);
-    tb_top.u_env.cfg_mtu(0);
-    for (int l = 0; l < NLAYER; l++) tb_top.u_env.weight_row_random(M_UL, 0, beams[l]);
-    tb_top.u_env.commit(M_UL, x - 1);
+    tb_top.u_env.ul_bringup(0, UL_PRB, NLAYER, WIDTH, UL_OPEN_MAX_NS, 0, 30000, 2000, beams, x - 1);
     tb_top.u_env.reg_write(A_IRQ_ENABLE, 32'(1) << IRQ_SECT_REJECT);
     tb_top.u_phy.ul_active = 1;
     tb_top.u_timing.pps_at(tadd(s_pos, P - LOCK_LEAD), 0, step);

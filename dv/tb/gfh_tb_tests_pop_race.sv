@@ -49,7 +49,6 @@ module gfh_tb_tests_pop_race;
   localparam int FILLERS = 60;
   localparam int FILL_PRBS = 3;
   localparam int FILL_FIRST = 2;
-  localparam int UL_OPEN_NS = 464323;  // 285,280 cycles, the largest the UL_OPEN rule allows
   localparam int UL_ROUND_AT = 5000;  // forward step of a round, after air(x - 1)
   localparam int UL_SEND_AT = 23400;  // frames queued after air(x - 1), past the target's open
   localparam int UL_BACK_TO = -30000;  // backward step lands here, from air(x - 1)
@@ -634,14 +633,7 @@ module gfh_tb_tests_pop_race;
     /*verilator no_inline_task*/
     watchdog_cycles = 4_000_000;
     x = 3900;
-    tb_top.u_env.power_on();
-    tb_top.u_env.cfg_carrier(0, 273, NLAYER, 9);
-    tb_top.u_env.cfg_win_dl(125000, 40000, 30000);
-    tb_top.u_env.cfg_win_ul(UL_OPEN_NS, 0, 30000, 2000);
-    tb_top.u_env.cfg_shaper(20000, 18000);
-    tb_top.u_env.cfg_mtu(0);
-    foreach (beams[i]) tb_top.u_env.weight_row_random(M_UL, 0, beams[i]);
-    tb_top.u_env.commit(M_UL, x);
+    tb_top.u_env.ul_bringup(0, 273, NLAYER, 9, UL_OPEN_MAX_NS, 0, 30000, 2000, beams, x);
     tb_top.u_env.reg_write(A_IRQ_ENABLE, 32'(1) << IRQ_SECT_REJECT);
     tb_top.u_phy.ul_active = 1;
     tb_top.u_env.lock_before(x * 14, 92160);

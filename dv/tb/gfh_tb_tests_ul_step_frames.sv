@@ -54,7 +54,7 @@ module gfh_tb_tests_ul_step_frames;
       '{400, 0, CASE_QUEUE},
       '{1200, 0, CASE_STORE}
   };
-  int beams[LAYERS] = '{31, 32, 33, 34};
+  int beams[$] = '{31, 32, 33, 34};
   int first_rel;  // first beat of a round's first frame after the strobe that ends its symbol
   int step_after_edge;  // N less the PPS edge
   int reached[NCASE];
@@ -320,14 +320,7 @@ module gfh_tb_tests_ul_step_frames;
     /*verilator no_inline_task*/
     watchdog_cycles = 1_500_000;
     x = 3600;
-    tb_top.u_env.power_on();
-    tb_top.u_env.cfg_carrier(0, PRBS, LAYERS, 9);
-    tb_top.u_env.cfg_win_dl(125000, 40000, 30000);
-    tb_top.u_env.cfg_win_ul(125000, 0, 30000, 2000);
-    tb_top.u_env.cfg_shaper(20000, 18000);
-    tb_top.u_env.cfg_mtu(0);
-    for (int l = 0; l < LAYERS; l++) tb_top.u_env.weight_row_random(M_UL, 0, beams[l]);
-    tb_top.u_env.commit(M_UL, x);
+    tb_top.u_env.ul_bringup(0, PRBS, LAYERS, 9, 125000, 0, 30000, 2000, beams, x);
     tb_top.u_phy.ul_active = 0;
     tb_top.u_env.lock_before(x * 14, LOCK_LEAD);
 

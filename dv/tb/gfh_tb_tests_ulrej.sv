@@ -15,7 +15,6 @@ module gfh_tb_tests_ulrej;
   localparam int AHEAD = 56;  // sections of slot x, one PRB each, in front of the marker
   localparam int BEHIND = 64;  // sections of slot x - 1, the most one layer-symbol takes
   localparam int BEHIND_FIRST = 2;  // they cover symbols 2 to 13
-  localparam int UL_OPEN_NS = 464323;  // 285,280 cycles, the largest the UL_OPEN rule allows
   localparam int LOCK_LEAD = 92160;  // 150 us before slot x - 1
   localparam int BURST_AT = 26000;  // after play-out of symbol 2 of slot x - 1 has started
   localparam int BACK_TO = -30000;  // first step, to symbol 12 of slot x - 2
@@ -73,14 +72,7 @@ module gfh_tb_tests_ulrej;
     s_pos = air_of((x - 1) * 14);
 
     // Carrier 0 with one layer, the widest UL window, weights committed for slot x - 1
-    tb_top.u_env.power_on();
-    tb_top.u_env.cfg_carrier(0, PRB_OLD, 1, WIDTH);
-    tb_top.u_env.cfg_win_dl(125000, 40000, 30000);
-    tb_top.u_env.cfg_win_ul(UL_OPEN_NS, 0, 30000, 2000);
-    tb_top.u_env.cfg_shaper(20000, 18000);
-    tb_top.u_env.cfg_mtu(0);
-    tb_top.u_env.weight_row_random(M_UL, 0, BEAM);
-    tb_top.u_env.commit(M_UL, x - 1);
+    tb_top.u_env.ul_bringup(0, PRB_OLD, 1, WIDTH, UL_OPEN_MAX_NS, 0, 30000, 2000, '{BEAM}, x - 1);
     tb_top.u_env.reg_write(A_IRQ_ENABLE, 32'(1) << IRQ_SECT_REJECT);
     tb_top.u_phy.ul_active = 1;
     tb_top.u_timing.pps_at(tadd(s_pos, P - LOCK_LEAD), 0, step);
