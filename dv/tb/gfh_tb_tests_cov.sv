@@ -267,14 +267,8 @@ module gfh_tb_tests_cov;
     /*verilator no_inline_task*/
     watchdog_cycles = 700_000;
     first = 700 * 14 + 3;
-    tb_top.u_env.power_on();
-    tb_top.u_env.cfg_carrier(1, 256, NLAYER, 9);
-    tb_top.u_env.cfg_win_dl(125000, 40000, 30000);
-    tb_top.u_env.cfg_win_ul(125000, 40000, 60000, 1000);
-    tb_top.u_env.cfg_shaper(20000, 18000);
-    tb_top.u_env.cfg_mtu(0);
-    tb_top.u_env.weight_row_random(M_UL, 1, UL_BEAM);
-    tb_top.u_env.commit(M_UL, slot_of_sym(first));
+    tb_top.u_env.ul_bringup(1, 256, NLAYER, 9, 125000, 40000, 60000, 1000, '{UL_BEAM},
+                            slot_of_sym(first));
     tb_top.u_phy.ul_active = 1;
     tb_top.u_env.lock_before(first, LEAD);
     tb_top.u_mac.tx_mode = 2;

@@ -236,16 +236,7 @@ module gfh_tb_tests_gaps;
     watchdog_cycles = 700_000;
     slot = 3400;
     syms = '{slot * 14 + 4, slot * 14 + 12, slot * 14 + 13, (slot + 1) * 14, (slot + 1) * 14 + 1};
-    tb_top.u_env.power_on();
-    tb_top.u_env.cfg_carrier(0, UL_PRB, LAYERS, 9);
-    tb_top.u_env.cfg_win_dl(125000, 40000, 30000);
-    tb_top.u_env.cfg_win_ul(125000, 40000, 30000, 1000);
-    tb_top.u_env.cfg_shaper(20000, 18000);
-    tb_top.u_env.cfg_mtu(0);
-    tb_top.u_env.weight_row_random(M_UL, 0, 17);
-    tb_top.u_env.commit(M_UL, slot);
-    tb_top.u_phy.ul_active = 1;
-    tb_top.u_env.lock_before(slot * 14, LEAD);
+    tb_top.u_tests_ul.setup(UL_PRB, LAYERS, 9, 0, slot * 14, '{17}, 30000, LEAD);
 
     // The commit for slot x has applied at the capture of its symbol 0
     tb_top.u_env.wait_now(tadd(air_of(slot * 14 + 1), 4096 + 500));

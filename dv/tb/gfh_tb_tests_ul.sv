@@ -13,14 +13,8 @@ module gfh_tb_tests_ul;
   task automatic setup(int prb, int layers, int width, bit jumbo_mtu, int first_sym, int beams[$],
                        int unsigned txwin_ns = 30000, int lead = LEAD);
     /*verilator no_inline_task*/
-    tb_top.u_env.power_on();
-    tb_top.u_env.cfg_carrier(0, prb, layers, width);
-    tb_top.u_env.cfg_win_dl(125000, 40000, 30000);
-    tb_top.u_env.cfg_win_ul(125000, 40000, txwin_ns, 1000);
-    tb_top.u_env.cfg_shaper(20000, 18000);
-    tb_top.u_env.cfg_mtu(jumbo_mtu);
-    foreach (beams[i]) tb_top.u_env.weight_row_random(M_UL, 0, beams[i]);
-    tb_top.u_env.commit(M_UL, slot_of_sym(first_sym));
+    tb_top.u_env.ul_bringup(0, prb, layers, width, 125000, 40000, txwin_ns, 1000, beams,
+                            slot_of_sym(first_sym), jumbo_mtu);
     tb_top.u_phy.ul_active = 1;
     tb_top.u_env.lock_before(first_sym, lead);
   endtask
