@@ -151,6 +151,12 @@ is decided. A take, which the lane shows a cycle later as a reject output or as 
 its entry for that decision. The count is thus that of the queue in the decision cycle, with the
 pushes still on their way, and the full test is made one cycle before the record reaches its lane.
 The push and its record are registered together and reach the lane in the cycle after the decision.
+The count register and two flags beside it (count at 128 and at 127) take the push and take of the
+previous cycle from registers, the push being ``o_push``. The full test of the decision cycle is
+one of the two flags, or neither, picked by those registered steps, and the next flags are chosen
+the same way, with a compare of the count with 126 for the step up. The push decision therefore
+ends at flops and the full test never follows an adder. ``a_full_flag`` and ``a_near_full_flag``
+check the registered and the picked flags against the count.
 
 The air time of the first symbol is ``slot * 307,200 + sym_offset(start_sym)``. The product is
 built from shifts (``2^18 + 2^15 + 2^13 + 2^12``) over two pipeline stages. The sum is always
@@ -249,6 +255,10 @@ A request answers only for slot ``s`` with ``i_cons_valid`` high and ``s`` equal
 ``i_cons_slot`` or ``i_cons_slot + 1`` (modulo 5,120) in the request cycle. Any other request,
 and any row whose valid bit is clear, returns the empty answer. List requests during a hold are
 the exception (see Held lists).
+
+The slot test of every request is made in the request cycle and registered with it, so the valid
+input of a lane is at most one gate behind a flop. For list requests ``a_list_valid_registered``
+checks the registered test against the same test made on the registered request.
 
 =========== ===================== =================================================================
 Port        Latency (cycles)      Answer

@@ -238,18 +238,42 @@ module gfh_sect_admit
   // Each lane's records are counted here from the push decision until the lane reports the take,
   // one cycle after it, so the push needs no combinational path from a lane. A take reported in
   // the decision cycle frees its entry at once, which gives the same room as the queue's own count.
-  logic [NSTREAM-1:0][QUEUED_W-1:0] queued_r;
+  // The count and its flags, at depth and one below, take the push and take of the cycle before
+  // from registers, so the push decision ends at flops. The full test of this cycle is the flag
+  // that those registered steps pick.
+  logic [NSTREAM-1:0][QUEUED_W-1:0] queued_r;  // without the steps of the cycle before
+  logic [NSTREAM-1:0]               full_r;  // queued_r at QUEUE_DEPTH
+  logic [NSTREAM-1:0]               near_full_r;  // queued_r at QUEUE_DEPTH - 1
+  logic [NSTREAM-1:0]               taken_r;
+  logic [NSTREAM-1:0]               full;
+  logic [NSTREAM-1:0]               near_full;
   logic [NSTREAM-1:0]               room;
   logic [NSTREAM-1:0]               arrive;
   logic [NSTREAM-1:0]               push;
   logic                             drop;
   logic                             reject;
 
+  // Flags of this cycle's count. o_push holds the push of the cycle before, and a take leaves the
+  // count below the depth.
+  always_comb begin
+    for (int s = 0; s < NSTREAM; s++) begin
+      full[s]      = full_r[s];
+      near_full[s] = near_full_r[s];
+      if (o_push[s] && !taken_r[s]) begin
+        full[s]      = near_full_r[s];
+        near_full[s] = (queued_r[s] == QUEUED_W'(QUEUE_DEPTH - 2));
+      end else if (!o_push[s] && taken_r[s]) begin
+        full[s]      = 1'b0;
+        near_full[s] = full_r[s];
+      end
+    end
+  end
+
   assign reject = rej_slot || rej_late || rej_range;
 
   always_comb begin
     for (int s = 0; s < NSTREAM; s++) begin
-      room[s]   = (queued_r[s] != QUEUED_W'(QUEUE_DEPTH)) || i_taken[s];
+      room[s]   = !full[s] || i_taken[s];
       arrive[s] = s6_valid_r && (s6_fields_r.stream == STREAM_W'(s));
       push[s]   = arrive[s] && room[s] && !reject;
     end
@@ -259,11 +283,17 @@ module gfh_sect_admit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queued_r <= '0;
+      queued_r    <= '0;
+      full_r      <= '0;
+      near_full_r <= '0;
+      taken_r     <= '0;
     end else begin
       for (int s = 0; s < NSTREAM; s++) begin
-        queued_r[s] <= queued_r[s] + QUEUED_W'(push[s]) - QUEUED_W'(i_taken[s]);
+        queued_r[s] <= queued_r[s] + QUEUED_W'(o_push[s]) - QUEUED_W'(taken_r[s]);
       end
+      full_r      <= full;
+      near_full_r <= near_full;
+      taken_r     <= i_taken;
     end
   end
 
@@ -309,13 +339,28 @@ module gfh_sect_admit
       o_rej_slot || o_rej_late || o_rej_range))
   else $error("gfh_sect_admit: record lost in the pipeline");
   for (genvar s = 0; s < NSTREAM; s++) begin : g_queued_check
+    logic [QUEUED_W-1:0] queued_now;
+
+    assign queued_now = queued_r[s] + QUEUED_W'(o_push[s]) - QUEUED_W'(taken_r[s]);
+
     a_queued_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r[s] <= QUEUED_W'(QUEUE_DEPTH))
-    else $error("gfh_sect_admit: lane %0d counts %0d records", s, queued_r[s]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_now <= QUEUED_W'(QUEUE_DEPTH))
+    else $error("gfh_sect_admit: lane %0d counts %0d records", s, queued_now);
     a_taken_counted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken[s] |-> (queued_r[s] != '0))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken[s] |-> (queued_now != '0))
     else $error("gfh_sect_admit: lane %0d took a record that was never pushed", s);
+    a_full_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (full_r[s] == (queued_r[s] == QUEUED_W'(QUEUE_DEPTH))) &&
+        (full[s] == (queued_now == QUEUED_W'(QUEUE_DEPTH))))
+    else $error("gfh_sect_admit: full flag of lane %0d disagrees with its count", s);
+    a_near_full_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (near_full_r[s] == (queued_r[s] == QUEUED_W'(QUEUE_DEPTH - 1))) &&
+        (near_full[s] == (queued_now == QUEUED_W'(QUEUE_DEPTH - 1))))
+    else $error("gfh_sect_admit: near-full flag of lane %0d disagrees with its count", s);
   end
+
   a_pass_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_push) |-> (o_rec.start_prb <= o_rec.end_prb) && (o_rec.start_sym <= o_rec.end_sym) &&
       (int'(o_rec.end_prb) < NPRB_MAX) && (int'(o_rec.end_sym) < SYM_PER_SLOT))

@@ -261,23 +261,29 @@ module gfh_sect_table
 
   // LIST REQUEST REGISTERS
   // Each UL lane has its own copy, loaded only for its stream, so no request net fans out to all
-  // eight lanes. The table test is made on the registered request against the consumer registers,
-  // which hold the values of the request cycle.
+  // eight lanes. The table test is made in the request cycle, as for lookups, and registered with
+  // the request, so the valid input of a lane comes straight from a flop.
   logic      [NSTREAM-1:0]                 list1_req_r;
   slot_idx_t [NSTREAM-1:0]                 list1_slot_r;
   logic      [NSTREAM-1:0][     SYM_W-1:0] list1_sym_r;
   logic      [NSTREAM-1:0][LIST_IDX_W-1:0] list1_idx_r;
-  logic      [NSTREAM-1:0]                 list1_valid;
+  logic      [NSTREAM-1:0]                 list1_valid_r;
   logic      [NSTREAM-1:0]                 list2_req_r;
 
   if (UL) begin : g_list_req
+    logic list1_valid_nxt;
+
+    assign list1_valid_nxt = i_list_req && (list_hold_nxt || in_table(i_list_slot));
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        list1_req_r <= '0;
-        list2_req_r <= '0;
+        list1_req_r   <= '0;
+        list1_valid_r <= '0;
+        list2_req_r   <= '0;
       end else begin
-        list1_req_r <= i_list_req ? NSTREAM'(1) << i_list_stream : '0;
-        list2_req_r <= list1_req_r;
+        list1_req_r   <= i_list_req ? NSTREAM'(1) << i_list_stream : '0;
+        list1_valid_r <= list1_valid_nxt ? NSTREAM'(1) << i_list_stream : '0;
+        list2_req_r   <= list1_req_r;
       end
     end
 
@@ -290,13 +296,6 @@ module gfh_sect_table
         end
       end
     end
-
-    always_comb begin
-      for (int s = 0; s < NSTREAM; s++) begin
-        list1_valid[s] = list1_req_r[s] && (list_hold_r || (cons_valid_r &&
-            ((list1_slot_r[s] == cons_slot_r) || (list1_slot_r[s] == cons_next_r))));
-      end
-    end
   end else begin : g_no_list_req
     logic unused_list;
 
@@ -306,7 +305,7 @@ module gfh_sect_table
     assign list1_slot_r = '0;
     assign list1_sym_r = '0;
     assign list1_idx_r = '0;
-    assign list1_valid = '0;
+    assign list1_valid_r = '0;
     assign list2_req_r = '0;
   end
 
@@ -356,7 +355,7 @@ module gfh_sect_table
         .i_ls_slot    (ls1_slot_r),
         .i_ls_sym     (ls1_sym_r),
         .o_ls_alloc   (lane_ls_alloc[s]),
-        .i_list_valid (list1_valid[s]),
+        .i_list_valid (list1_valid_r[s]),
         .i_list_slot  (list1_slot_r[s]),
         .i_list_sym   (list1_sym_r[s]),
         .i_list_idx   (list1_idx_r[s]),
@@ -530,6 +529,15 @@ module gfh_sect_table
   a_hold_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) list_hold_r |-> hold_recent)
   else $error("gfh_sect_table: list hold %0d cycles after the step", since_step_r);
+
+  // The list valid registered in the request cycle equals the table test on the registered request
+  for (genvar s = 0; s < NSTREAM; s++) begin : g_list_valid_check
+    a_list_valid_registered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) list1_valid_r[s] ==
+        (list1_req_r[s] && (list_hold_r || (cons_valid_r &&
+        ((list1_slot_r[s] == cons_slot_r) || (list1_slot_r[s] == cons_next_r))))))
+    else $error("gfh_sect_table: registered list valid of lane %0d disagrees", s);
+  end
 
   for (genvar s = 0; s < NSTREAM; s++) begin : g_size_check
     a_size_current :
