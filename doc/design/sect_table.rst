@@ -160,10 +160,18 @@ check the registered and the picked flags against the count.
 
 The air time of the first symbol is ``slot * 307,200 + sym_offset(start_sym)``. The product is
 built from shifts (``2^18 + 2^15 + 2^13 + 2^12``) over two pipeline stages. The sum is always
-below the period, so it needs no reduction. The lead ``(air - arrival) mod P`` takes a subtract
-stage and a stage that adds ``P`` back when the difference is negative. A lead in the upper half
-of the period is an arrival after air time and counts as late. Otherwise the record is late when
-the lead is below ``close`` and early when it is above ``open``.
+below the period, so it needs no reduction. The lead ``(air - arrival) mod P`` takes two stages.
+The first forms ``air - arrival`` and ``air - arrival + P`` side by side, and the second picks one
+by the sign of the difference. A lead in the upper half of the period is an arrival after air time
+and counts as late. Otherwise the record is late when the lead is below ``close`` and early when it
+is above ``open``.
+
+The three compares of the lead (half period, ``close`` and ``open``) are made in the second stage
+and registered, so the decision stage only combines flags. ``gfh_sect_table`` passes ``open`` and
+``close`` to the compares straight from ``i_cfg``, without the register that the decision stage
+would otherwise see, so a compare made a cycle early still uses the window of the decision cycle.
+``a_window_flags`` checks the flags against the lead and the registered window of the decision
+cycle.
 
 Writer
 ------

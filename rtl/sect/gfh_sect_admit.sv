@@ -176,9 +176,11 @@ module gfh_sect_admit
   end
 
   // STAGE 5: LEAD OF THE ARRIVAL
+  // The lead is formed both as it is and with the period added, so stage 6 only picks one.
   logic              s5_valid_r;
   admit_t            s5_fields_r;
   logic   [TIME_W:0] s5_lead_raw_r;
+  time_t             s5_lead_wrap_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s5_valid_r <= 1'b0;
@@ -187,15 +189,23 @@ module gfh_sect_admit
 
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
-      s5_fields_r   <= s4_fields_r;
-      s5_lead_raw_r <= {1'b0, s4_air_r} - {1'b0, s4_arrival_r};
+      s5_fields_r    <= s4_fields_r;
+      s5_lead_raw_r  <= {1'b0, s4_air_r} - {1'b0, s4_arrival_r};
+      s5_lead_wrap_r <= s4_air_r + time_t'(PERIOD_CYC) - s4_arrival_r;
     end
   end
 
-  // STAGE 6: LEAD MODULO THE PERIOD
+  // STAGE 6: LEAD MODULO THE PERIOD AND WINDOW TESTS
+  // The window is compared here, a cycle ahead of the decision. The table passes i_open and i_close
+  // straight from the configuration, so each compare still sees the window of the decision cycle.
+  time_t  lead;
   logic   s6_valid_r;
   admit_t s6_fields_r;
-  time_t  s6_lead_r;
+  logic   s6_after_air_r;
+  logic   s6_below_close_r;
+  logic   s6_above_open_r;
+
+  assign lead = s5_lead_raw_r[TIME_W] ? s5_lead_wrap_r : time_t'(s5_lead_raw_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s6_valid_r <= 1'b0;
@@ -204,25 +214,24 @@ module gfh_sect_admit
 
   always_ff @(posedge i_clk) begin
     if (s5_valid_r) begin
-      s6_fields_r <= s5_fields_r;
-      s6_lead_r   <= s5_lead_raw_r[TIME_W] ? time_t'(s5_lead_raw_r + PERIOD_WIDE) :
-          time_t'(s5_lead_raw_r);
+      s6_fields_r      <= s5_fields_r;
+      s6_after_air_r   <= (lead >= HALF_PERIOD);
+      s6_below_close_r <= (lead < time_t'(i_close));
+      s6_above_open_r  <= (lead > time_t'(i_open));
     end
   end
 
   // STAGE 7: DECISION
   // A lead in the upper half period is an arrival after air time. Before lock every window is
   // closed, and the record counts as one outside its slots.
-  logic after_air;
   logic late;
   logic early;
   logic rej_slot;
   logic rej_late;
   logic rej_range;
 
-  assign after_air = (s6_lead_r >= HALF_PERIOD);
-  assign late = after_air || (s6_lead_r < time_t'(i_close));
-  assign early = !after_air && (s6_lead_r > time_t'(i_open));
+  assign late  = s6_after_air_r || s6_below_close_r;
+  assign early = !s6_after_air_r && s6_above_open_r;
 
   always_comb begin
     rej_slot  = 1'b0;
@@ -360,6 +369,27 @@ module gfh_sect_admit
         (near_full[s] == (queued_now == QUEUED_W'(QUEUE_DEPTH - 1))))
     else $error("gfh_sect_admit: near-full flag of lane %0d disagrees with its count", s);
   end
+
+  // Lead and window of the decision cycle, formed as before the window tests moved to stage 6
+  time_t              check_lead_r;
+  logic  [CYCW_W-1:0] check_open_r;
+  logic  [CYCW_W-1:0] check_close_r;
+
+  always_ff @(posedge i_clk) begin
+    check_open_r  <= i_open;
+    check_close_r <= i_close;
+    if (s5_valid_r) begin
+      check_lead_r <= s5_lead_raw_r[TIME_W] ? time_t'(s5_lead_raw_r + PERIOD_WIDE) :
+          time_t'(s5_lead_raw_r);
+    end
+  end
+
+  a_window_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_valid_r |->
+      (s6_after_air_r == (check_lead_r >= HALF_PERIOD)) &&
+      (s6_below_close_r == (check_lead_r < time_t'(check_close_r))) &&
+      (s6_above_open_r == (check_lead_r > time_t'(check_open_r))))
+  else $error("gfh_sect_admit: window flags disagree with the lead of the decision cycle");
 
   a_pass_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_push) |-> (o_rec.start_prb <= o_rec.end_prb) && (o_rec.start_sym <= o_rec.end_sym) &&

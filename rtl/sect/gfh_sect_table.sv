@@ -94,20 +94,18 @@ module gfh_sect_table
   end
 
   // CONFIGURATION OF THE ARRIVAL CHECKS
+  // The window goes to the arrival checks unregistered, because they compare it a cycle ahead of
+  // the decision that uses it.
   car_cfg_sched_t [NCARRIER-1:0] car_r;
-  logic           [  CYCW_W-1:0] open_r;
-  logic           [  CYCW_W-1:0] close_r;
+  logic           [  CYCW_W-1:0] window_open;
+  logic           [  CYCW_W-1:0] window_close;
+
+  assign window_open  = UL ? i_cfg.ul_open : i_cfg.dl_open;
+  assign window_close = UL ? i_cfg.ul_close : i_cfg.dl_close;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      car_r   <= '0;
-      open_r  <= '0;
-      close_r <= '0;
-    end else begin
-      car_r   <= i_car;
-      open_r  <= UL ? i_cfg.ul_open : i_cfg.dl_open;
-      close_r <= UL ? i_cfg.ul_close : i_cfg.dl_close;
-    end
+    if (!i_rst_n) car_r <= '0;
+    else car_r <= i_car;
   end
 
   // STREAM SIZE OF THE CONSUMER SLOT AND THE NEXT
@@ -209,8 +207,8 @@ module gfh_sect_table
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_locked    (locked_r),
-      .i_open      (open_r),
-      .i_close     (close_r),
+      .i_open      (window_open),
+      .i_close     (window_close),
       .i_car       (car_r),
       .i_cons_valid(cons_valid_r),
       .i_cons_slot (cons_slot_r),
