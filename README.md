@@ -174,8 +174,10 @@ of every unit (see the known issues).
 - The section tables register every path between their glue and their lanes since commit c07a2b9.
   A placement trial of the DL glue run with the DL lane's abstract views, outside `make pnr`, then
   missed setup by 213.6 ps before clock-tree synthesis and repair, down from 1,098 ps, on a path
-  inside the arrival checks (the push decision into the record count of a lane). The DL glue run
-  has not been laid out.
+  inside the arrival checks (the push decision into the record count of a lane). The arrival checks
+  now count from the registered push and take, read the full test from registered flags and
+  register their window compares a stage ahead of the decision, so the push decision ends at flops.
+  The trial has not been repeated on that RTL, and the DL glue run has not been laid out.
 - The UL section lane failed the supply check (VSS open), because two macro columns left a column
   of cell rows 1.9 µm wide that no VSS stripe reached. Its rows now keep 3 µm from the macros. Its
   second run, on commit e740ace, was stopped by the machine running out of memory in detailed
