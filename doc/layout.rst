@@ -518,14 +518,14 @@ no slew or capacitance violation and no TNS, except where the verdict says other
      - 11.6 GB
      - pass
    * - ``gfh_sect_lane_dl`` (part)
-     - ecf5184
+     - c477e24
      - 23,087
      - 6,701
      - 21.5 %
      - 228.3
      - 37.6
-     - 62 min
-     - 12.2 GB
+     - 26 min
+     - 12.6 GB
      - pass
    * - ``gfh_sect_lane_ul`` (part)
      - 75657f7
@@ -537,16 +537,26 @@ no slew or capacitance violation and no TNS, except where the verdict says other
      - 47 min
      - 12.2 GB
      - pass
-   * - ``gfh_sect_table_dl_glue``
-     - ecf5184
+   * - ``gfh_csr`` (reduced)
+     - 988593b
+     - 35,202
+     - 4,886
+     - 42.1 %
+     - 206.8
+     - 26.7
+     - 37 min
+     - 10.9 GB
+     - pass
+   * - ``gfh_ul_capture_glue``
+     - c477e24
      - –
      - –
      - –
      - –
      - –
-     - 6 min to macro placement
-     - 0.9 GB
-     - stopped in macro placement
+     - 33 min to clock-tree synthesis
+     - 2.1 GB
+     - stopped in clock-tree synthesis
    * - ``gfh_bf_chain`` (part)
      - 05b65b8
      - 29,120
@@ -629,6 +639,13 @@ on commit e740ace, beside the transmit scheduler, was stopped in the first itera
 routing when the machine ran out of memory (12.4 GB in that step), so the new rows have no routed
 figures. On commit 75657f7, on four cores beside ``gfh_bfp_comp`` alone, it passes with a peak of
 12.2 GB.
+
+On commit c477e24 the UL capture glue stopped in the detailed placement of clock-tree synthesis
+(DPL-0036). Hold repair had put a buffer on the input port ``i_rrx_tdata[1]`` at the top edge of the
+core, 1.2 µm above a column of ``fakeram_256x64`` macros that the macro placer had set against that
+edge with 2 µm halos, and no free row lay within the reach of that step (500 sites, 100 rows),
+which takes no arguments from the flow's settings. The glue run now keeps the 6 µm halo of the
+whole units, which leaves rows between the edge and the macros.
 
 On commit ecf5184 the DL section table glue stopped in macro placement (MPL-0045), with eight lanes
 of 178.5 × 178.5 µm in a core of 800 × 800 µm. The glue runs now place the lanes in the floorplan
