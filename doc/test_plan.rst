@@ -649,7 +649,7 @@ Tests
      - In symbol 1 of slot x − 1, a 14-symbol section of slot x, a 12-symbol section and 60 sections
        of slot x − 1, a one-symbol section that overlaps the last of them and a 4-PRB target for
        slot x arrive back to back. A PPS steps time back into slot x − 2, where a ``CAR_CFG0``
-       write takes 2 PRBs off slot x, and a second PPS steps forward into symbol 12 of x − 1. A UL
+       write takes 2 PRBs off slot x, and a second PPS steps forward into symbol 2 of x − 1. A UL
        write cannot meet the pop itself, because it must come before the step that brings slot x
        back into the table, so the rounds move that step instead. The offset of a round is N − T,
        with N the first cycle whose "now" holds the stepped time, found from the step latency that
@@ -658,8 +658,10 @@ Tests
        step long before the pop, one round runs at each offset from −5 to 1 and one at 20. A
        target due in N + 2 or later must be range-rejected against slot x with its new size, and
        one due earlier slot-rejected, as the interface specification gives the cycle in which the
-       UL table takes a step. The model agrees on every counter, and in every round the sections
-       of slot x − 1 leave as exact packets of symbols 12 and 13.
+       UL table takes a step. The sections of slot x − 1 still queued at the step start in symbol
+       2, which has not ended, so the UL late test rejects none of them. The model agrees on every
+       counter, and in every round the sections of slot x − 1 leave as exact packets of symbols 2
+       to 13.
      - ``UL_REJ_RANGE`` and ``UL_REJ_SLOT``, carrier change against a queued section
    * - ``ul_step_unread_lists``
      - Carrier 0 at 16 PRBs with 16 one-PRB sections per layer and carrier 1 at 273 PRBs with 49

@@ -52,8 +52,8 @@ module gfh_tb_tests_pop_race;
   localparam int UL_ROUND_AT = 5000;  // forward step of a round, after air(x - 1)
   localparam int UL_SEND_AT = 23400;  // frames queued after air(x - 1), past the target's open
   localparam int UL_BACK_TO = -30000;  // backward step lands here, from air(x - 1)
-  // The forward step lands this long after air of symbol 12 of x - 1, so only symbols 12 and 13 of
-  // the fillers are captured.
+  // The forward step lands this long after air of symbol FILL_FIRST of x - 1. The sections still
+  // queued then start in a symbol that has not ended, so the UL late test rejects none of them.
   localparam int UL_FORWARD_AFTER = 2000;
   localparam int UL_EDGE_AFTER = 100;  // backward-step PPS edge after the target's last MAC beat
   localparam int UL_WRITE_AFTER = 400;  // PREADY of the write after that edge
@@ -442,12 +442,13 @@ module gfh_tb_tests_pop_race;
   // In symbol 1 of slot x - 1 the busy sections, the fillers, the overlap and the target are
   // queued. A PPS steps time back into slot x - 2, so the UL table holds x - 2 and x - 1, a
   // CAR_CFG0 write there takes PRB_STEP PRBs off slot x, and a second PPS steps forward into
-  // symbol 12 of x - 1. The first cycle in which TIME_CYCLE shows that step is planned at step_rel
-  // cycles after the first frame, and the target is due to leave its queue 3 cycles before o_irq
-  // rises for the overlap. A target due before the table takes the step meets x - 2 and x - 1 and
-  // is slot-rejected, one due later meets slot x with its new size and is range-rejected.
+  // symbol FILL_FIRST of x - 1. The first cycle in which TIME_CYCLE shows that step is planned at
+  // step_rel cycles after the first frame, and the target is due to leave its queue 3 cycles
+  // before o_irq rises for the overlap. A target due before the table takes the step meets x - 2
+  // and x - 1 and is slot-rejected, one due later meets slot x with its new size and is
+  // range-rejected.
   // The old size never applies, so no round accepts the target. The sections of slot x - 1 leave
-  // as exact packets of symbols 12 and 13.
+  // as exact packets of every one of their symbols.
   task automatic ul_round(int x, int layer, int old_prb, int new_prb, int step_rel,
                           output int offset, output int outcome, output int take_out);
     int target_id;
@@ -524,7 +525,7 @@ module gfh_tb_tests_pop_race;
     slot_w = slot_of_sym(sym_at(now_at(ready_cyc)));
     if (slot_w != x - 2)
       tb_fail($sformatf("%s: CAR_CFG0 written in slot %0d, expected %0d", what, slot_w, x - 2));
-    pos_tod(tadd(air_of((x - 1) * 14 + 12), UL_FORWARD_AFTER), 0, sec, ns);
+    pos_tod(tadd(air_of((x - 1) * 14 + FILL_FIRST), UL_FORWARD_AFTER), 0, sec, ns);
     tb_top.u_timing.pps(sec, ns, pps_step, edge2);
     if (!pps_step) tb_fail({what, ": forward step not seen by the testbench"});
     step_cyc = edge2 + tb_top.u_tests_race.step_latency - time_skew;
