@@ -798,11 +798,15 @@ Tests
    * - ``probe_reset_mix``
      - Carrier 0 at 273 PRBs, 2 layers and 9 bits and carrier 1 at 120 PRBs, 2 layers and 12 bits,
        random DL and UL sections and DL bursts as in ``probe_dl_mix``, and MAC stalls inside frames.
-       A MAC-domain reset starts while a received frame and an uplink frame are both open at the MAC
-       ports, 4 cycles into a stall of the uplink frame. An APB read runs in the first core cycle
-       after it and the rest of the burst resumes in the first MAC cycle. Every carrier-symbol up to
-       the next slot is exact, every counter of the model matches, ``RX_RESET_LOSS`` equals the
-       received frames cut, and every uplink packet left or is counted as a drop or a reset loss. A
+       Carrier 0 has one full-band UL section per layer over symbols 4 and 5, so that uplink frames
+       leave while symbol 5 is captured. The burst of symbols 8 and 9 waits with MAC RX idle until
+       an uplink frame has taken 64 bytes and has 64 beats still to come, and then starts with its
+       longest U-plane frame. A MAC-domain reset starts once 400 bytes of that frame are in, 4 cycles
+       into a stall of the uplink frame, so both frames are open at the MAC ports at every seed. An
+       APB read runs in the first core cycle after it and the rest of the burst resumes in the first
+       MAC cycle. Every carrier-symbol up to the next slot is exact, every counter of the model
+       matches, ``RX_RESET_LOSS`` equals the received frames cut, ``TX_RESET_LOSS`` is at least 1,
+       and every uplink packet left or is counted as a drop or a reset loss. A
        core-domain reset of 600 cycles then starts in a burst while radio RX captures, with an APB
        read, radio RX beats and a received frame in the first cycle after it. A second bring-up
        with other sizes and widths runs traffic of both directions, exact, with the model's counters

@@ -311,18 +311,35 @@ module gfh_tb_tests_probe;
   endtask
 
   // UPLINK SECTIONS
-  // Random sections of every enabled stream over symbols of one slot, sent once their window is
-  // open. A carrier named by full_carrier gets one full-band section per stream instead.
+  // Random sections of every enabled stream over symbols of one slot, each sent once the window of
+  // its first symbol is open. A carrier named by full_carrier gets one full-band section per stream
+  // instead.
+  typedef struct packed {
+    int start_sym;
+    int stream;
+    int count;
+    int first_prb;
+    int num_prb;
+    int beam;
+  } ul_section_t;
+
+  // Waits for the window of a UL symbol to be open
+  task automatic wait_ul_window(int sym_idx);
+    longint open_pos;
+    /*verilator no_inline_task*/
+    open_pos = tadd(air_of(sym_idx), P - int'(ns2cyc(ul_open_ns)) + MARGIN);
+    if (tdiff(open_pos, now_tb()) > 0) tb_top.u_env.wait_now(open_pos);
+    if (tdiff(tadd(air_of(sym_idx), P - int'(ns2cyc(ul_close_ns))), now_tb()) < 2 * MARGIN)
+      tb_fail($sformatf("UL sections of symbol %0d due after their window", sym_idx));
+  endtask
+
   task automatic ul_group(int first_sym, int num_sym, int full_carrier = -1);
     int slot;
-    longint open_pos;
     int edge_list[$];
+    ul_section_t later[$];
     /*verilator no_inline_task*/
     slot = slot_of_sym(first_sym);
-    open_pos = tadd(air_of(first_sym), P - int'(ns2cyc(ul_open_ns)) + MARGIN);
-    if (tdiff(open_pos, now_tb()) > 0) tb_top.u_env.wait_now(open_pos);
-    if (tdiff(tadd(air_of(first_sym), P - int'(ns2cyc(ul_close_ns))), now_tb()) < 2 * MARGIN)
-      tb_fail($sformatf("UL sections of symbol %0d due after their window", first_sym));
+    wait_ul_window(first_sym);
     for (int c = 0; c < NCARRIER; c++) begin
       for (int l = 0; l < layers_of[c]; l++) begin
         int s;
@@ -334,15 +351,35 @@ module gfh_tb_tests_probe;
         end
         cut_band(prb_of[c], edge_list);
         for (int i = 0; i + 1 < edge_list.size(); i++) begin
-          int start_sym;
-          int count;
+          ul_section_t section;
           if ($urandom_range(99, 0) < 15) continue;
-          start_sym = int'($urandom_range(num_sym - 1, 0));
-          count = int'($urandom_range(num_sym - start_sym, 1));
-          tb_top.u_env.send_cplane(M_UL, c, l, slot, (first_sym + start_sym) % 14, count,
-                                   take_section(s), edge_list[i], edge_list[i+1] - edge_list[i],
-                                   ul_beam[s][$urandom_range(1, 0)]);
+          section.start_sym = int'($urandom_range(num_sym - 1, 0));
+          section.stream = s;
+          section.count = int'($urandom_range(num_sym - section.start_sym, 1));
+          section.first_prb = edge_list[i];
+          section.num_prb = edge_list[i+1] - edge_list[i];
+          section.beam = ul_beam[s][$urandom_range(1, 0)];
+          if (section.start_sym > 0) begin
+            later.push_back(section);
+            continue;
+          end
+          tb_top.u_env.send_cplane(M_UL, c, l, slot, first_sym % 14, section.count, take_section(s),
+                                   section.first_prb, section.num_prb, section.beam);
         end
+      end
+    end
+
+    // Sections that start on a later symbol, which the block rejects before its window opens
+    for (int k = 1; k < num_sym; k++) begin
+      bit waited;
+      waited = 0;
+      foreach (later[i]) begin
+        if (later[i].start_sym != k) continue;
+        if (!waited) wait_ul_window(sym_wrap(first_sym + k));
+        waited = 1;
+        tb_top.u_env.send_cplane(M_UL, later[i].stream / NLAYER, later[i].stream % NLAYER, slot,
+                                 (first_sym + k) % 14, later[i].count, take_section(later[i].stream
+                                 ), later[i].first_prb, later[i].num_prb, later[i].beam);
       end
     end
   endtask
@@ -685,6 +722,9 @@ module gfh_tb_tests_probe;
   // frame in the first MAC cycle. Later a core-domain reset comes in mid-burst while radio RX is
   // capturing, with an APB read, radio RX beats and a received frame in the first cycle after it,
   // and a second bring-up with traffic.
+  localparam int CUT_POS = 400;  // bytes of the received frame taken before the MAC reset
+  localparam int CUT_MIN_BYTES = 600;
+  localparam int TX_OPEN_BEATS = 64;  // uplink beats still to come when the cut frame starts
   task automatic reset_accesses_first_cycle();
     logic [31:0] id;
     bit err;
@@ -696,26 +736,97 @@ module gfh_tb_tests_probe;
     if (id != ID_VALUE) tb_fail($sformatf("ID read right after the MAC reset: %08h", id));
   endtask
 
-  task automatic mac_reset_mid_traffic();
+  // U-plane frame of a burst with the most bytes
+  function automatic int longest_uplane(int slot, int uplane[$]);
+    int best;
+    int best_bytes;
+    int bytes;
+    int width;
+    /*verilator no_inline_task*/
+    best = 0;
+    best_bytes = 0;
+    foreach (uplane[i]) begin
+      width = car_at((uplane[i] >> 24) & 1, slot).width;
+      bytes = 58 + (uplane[i] & 511) * gfh_dpi_prb_bytes(width);
+      if (bytes > best_bytes) begin
+        best = i;
+        best_bytes = bytes;
+      end
+    end
+    if (best_bytes < CUT_MIN_BYTES)
+      tb_fail($sformatf("longest U-plane frame of the burst is %0d bytes", best_bytes));
+    return best;
+  endfunction
+
+  // The burst of a symbol pair, held until an uplink frame has taken 64 bytes and has 64 beats
+  // still to come, with the MAC RX port idle. Its longest U-plane frame goes first, and the MAC
+  // reset starts once 400 bytes of it are in, 4 cycles into a stall of the uplink frame. The
+  // rest of the burst waits in the MAC queue and resumes in the first MAC cycle after the reset.
+  task automatic dl_pair_mac_reset(int first_sym, longint start_pos);
+    rx_frame early[$];
+    rx_frame late[$];
+    int uplane[$];
+    int cut;
+    longint close_pos;
+    longint slack;
     longint limit;
     /*verilator no_inline_task*/
+    close_pos = tadd(air_of(first_sym), P - dl_close_cyc());
+    if (tdiff(start_pos, now_tb()) > 0) tb_top.u_env.wait_now(start_pos);
+    dl_pair_frames(first_sym, early, late, uplane);
+    cut = longest_uplane(slot_of_sym(first_sym), uplane);
+    csr_pause();
+    tb_top.u_mac.wait_rx_idle();
+
+    // Uplink frame that stays open while the cut frame takes its first 400 bytes
     limit = cyc_now() + 60000;
     forever begin
       @(negedge tb_top.mac_clk);
-      if (tb_top.u_mac.rx_current != null && tb_top.u_mac.rx_pos >= 400 &&
-          tb_top.u_mac.tx_in_frame && tb_top.u_mac.tx_bytes.size() >= 64)
+      if (tb_top.u_mac.tx_in_frame && tb_top.u_mac.tx_bytes.size() >= 64 &&
+          tx_frame_beats() - tb_top.u_mac.tx_bytes.size() / 8 >= TX_OPEN_BEATS)
         break;
-      if (cyc_now() > limit) tb_fail("no cycle with a frame open at both MAC ports");
+      if (cyc_now() > limit) tb_fail("no uplink frame open at the MAC TX port for the MAC reset");
     end
+    if (tdiff(close_pos, now_tb()) < longint'(real'(burst_bytes) * 0.2) + 2 * MARGIN)
+      tb_fail($sformatf(
+              "burst of symbol %0d held until %0d cycles before its window closed",
+              first_sym,
+              tdiff(
+                  close_pos, now_tb()
+              )
+              ));
+    begin
+      int code;
+      code = uplane[cut];
+      uplane.delete(cut);
+      tb_top.u_env.send_uplane((code >> 24) & 1, (code >> 20) & 3, sym_wrap(first_sym + (code >> 28)
+                               ), (code >> 9) & 511, code & 511);
+    end
+    send_burst(first_sym, early, late, uplane);
+
+    // Both frames open, then 4 cycles into a stall of the uplink frame
+    do begin
+      @(negedge tb_top.mac_clk);
+      if (!tb_top.u_mac.tx_in_frame || cyc_now() > limit)
+        tb_fail("no cycle with a frame open at both MAC ports");
+    end while (!(tb_top.u_mac.rx_current != null && tb_top.u_mac.rx_pos >= CUT_POS));
     tb_top.u_mac.tx_stall_left = 30;
     repeat (4) @(posedge tb_top.mac_clk);
-    csr_pause();
+    if (!(tb_top.u_mac.rx_current != null && tb_top.u_mac.tx_in_frame))
+      tb_fail("no frame open at both MAC ports as the MAC reset starts");
     fork
       tb_top.u_mac.reset_domain(12);
       reset_accesses_first_cycle();
     join
     csr_hold = 0;
     if (tb_top.u_mac.rx_cut != 1) tb_fail("the MAC reset did not cut a received frame");
+
+    tb_top.u_mac.wait_rx_idle();
+    slack = tdiff(close_pos, now_tb());
+    if (slack < MARGIN)
+      tb_fail($sformatf(
+              "burst of symbol %0d ended %0d cycles before its window closed", first_sym, slack));
+    pairs_sent++;
   endtask
 
   // Uplink packets that never left against drops and reset losses, and the model's counters
@@ -753,18 +864,21 @@ module gfh_tb_tests_probe;
     tb_top.u_env.lock_before(slot * 14, LOCK_LEAD);
     csr_start(1, 1);
 
-    // Both directions on symbols 4 to 7, then the MAC reset in the burst of 8 and 9
-    for (int k = 4; k <= 6; k += 2) begin
-      ul_group(slot * 14 + k, 2);
-      dl_pair(slot * 14 + k, sent);
-    end
+    // Both directions on symbols 4 to 7, then the MAC reset in the burst of 8 and 9. Carrier 0
+    // has a full-band section per layer over symbols 4 and 5, so that uplink frames of symbol 5
+    // leave while its capture runs.
+    ul_group(slot * 14 + 4, 2, 0);
+    dl_pair(slot * 14 + 4, sent);
+    ul_group(slot * 14 + 6, 2);
+    dl_pair(slot * 14 + 6, sent);
     csr_rx_bound = 0;
     csr_tx_bound = 0;
     // The burst of 8 and 9 starts late in its window, so it meets the uplink frames of symbol 5
-    fork
-      dl_pair(slot * 14 + 8, sent, tadd(air_of(slot * 14 + 6), 300));
-      mac_reset_mid_traffic();
-    join
+    dl_pair_mac_reset(slot * 14 + 8, tadd(air_of(slot * 14 + 6), 300));
+    csr_pause();
+    tb_top.u_env.counter(C_TX_RESET_LOSS, value);
+    csr_hold = 0;
+    if (value < 1) tb_fail("TX_RESET_LOSS 0 after a MAC reset cut an uplink frame");
     dl_pair(slot * 14 + 10, sent);
     ul_group(slot * 14 + 12, 2);
     dl_pair(slot * 14 + 12, sent);
