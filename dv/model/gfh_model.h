@@ -317,9 +317,11 @@ void gfh_model_cfg_bucket(gfh_model_t *m, uint32_t bucket_bytes);
 void gfh_model_cons_slot(gfh_model_t *m, int dir, uint32_t slot);
 /*
  * The time base is at now: the uplink consumer moves to the slot of the air symbol that ended last,
- * in either direction. A UL C-plane frame does this at its arrival before its section is checked,
- * and capture start does it too, because radio RX delivers a symbol only after it has ended. After a
- * time step the caller must do it before checking a section that was in flight across the step.
+ * in either direction, and the UL late test of a section leaving its record queue uses that symbol.
+ * A UL C-plane frame does this at its arrival before its section is checked, and capture start does
+ * it too, with its own symbol, because radio RX delivers a symbol only after it has ended. After a
+ * time step the caller must do it, with "now" of two cycles before the section leaves its queue,
+ * before checking a section that was in flight across the step.
  */
 void gfh_model_ul_time(gfh_model_t *m, uint32_t now);
 
@@ -353,6 +355,8 @@ void gfh_model_weight_row(gfh_model_t *m, int dir, int carrier, int beam, gfh_re
 int gfh_model_rx_frame(gfh_model_t *m, const uint8_t *frame, int len, uint32_t arrival);
 /*
  * A section checked by a section table as it leaves its record queue, which the call stands for.
+ * A UL section of the consumer's slot whose first symbol is at or before the one that ended last
+ * (gfh_model_ul_time) is rejected as late, after the slot and window tests and before the range.
  * The range and layer are tested against the carrier configuration in force at the call. The
  * first test (range, layer and width) is the one made when a held frame with the same fields
  * went through gfh_model_rx_frame, or, for a section that was not held, is made at this call.

@@ -60,6 +60,8 @@ typedef struct {
 typedef struct {
   int cons_valid;
   uint32_t cons_slot;
+  int ended_valid; /* uplink: ended holds the air symbol that ended last */
+  uint32_t ended;
   slot_buf_t buf[NBUF];
 } sect_table_t;
 
@@ -289,6 +291,7 @@ void gfh_model_cons_slot(gfh_model_t *m, int dir, uint32_t slot) {
   slot %= GFH_SLOTS;
   t->cons_valid = 1;
   t->cons_slot = slot;
+  if (t->ended_valid && t->ended / GFH_SYM_PER_SLOT != slot) t->ended_valid = 0;
   for (i = 0; i < NBUF; i++) {
     slot_buf_t *b = &t->buf[i];
     if (b->valid && b->slot != slot && b->slot != gfh_slot_add(slot, 1)) b->valid = 0;
@@ -296,9 +299,14 @@ void gfh_model_cons_slot(gfh_model_t *m, int dir, uint32_t slot) {
   retire_cfg(m, slot);
 }
 
+static void ul_ended(gfh_model_t *m, uint32_t sym) {
+  gfh_model_cons_slot(m, GFH_UL, sym / GFH_SYM_PER_SLOT);
+  m->st[GFH_UL].ended_valid = 1;
+  m->st[GFH_UL].ended = sym;
+}
+
 void gfh_model_ul_time(gfh_model_t *m, uint32_t now) {
-  uint32_t last_ended = gfh_sym_sub(gfh_sym_at(now), 1);
-  gfh_model_cons_slot(m, GFH_UL, last_ended / GFH_SYM_PER_SLOT);
+  ul_ended(m, gfh_sym_sub(gfh_sym_at(now), 1));
 }
 
 /* Range, layer and width against the configuration of the section's slot */
@@ -375,6 +383,13 @@ int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, in
     return GFH_SECT_REJ_SLOT;
   }
   if (gfh_time_diff(arrival, gfh_time_sub(air, close)) > 0) {
+    count(m, base + 1, 1);
+    return GFH_SECT_REJ_LATE;
+  }
+
+  /* UL first symbol already ended, which only a forward step brings about */
+  if (dir == GFH_UL && slot == t->cons_slot && t->ended_valid &&
+      start_sym <= (int)(t->ended % GFH_SYM_PER_SLOT)) {
     count(m, base + 1, 1);
     return GFH_SECT_REJ_LATE;
   }
@@ -737,7 +752,7 @@ static cap_t *capture_start(gfh_model_t *m, int carrier, uint32_t sym) {
   if (!m->cap_last_valid || m->cap_last_sym != sym) {
     m->cap_last_valid = 1;
     m->cap_last_sym = sym;
-    gfh_model_cons_slot(m, GFH_UL, slot);
+    ul_ended(m, sym);
   }
   cfg = cfg_for_slot(m, carrier, slot);
   cp = &m->cap[m->cap_next];

@@ -20,6 +20,7 @@ COMMIT_NONE, COMMIT_APPLIED, COMMIT_LATE = range(3)
 C_NOT_FOR_US, C_MALFORMED = 2, 7
 C_DL_REJ_RANGE, C_UL_REJ_RANGE = 20, 21
 C_DL_REJ = {SECT_SLOT: 8, SECT_LATE: 9, SECT_OVERLAP: 10, SECT_FULL: 11}
+C_UL_REJ_LATE = 13
 C_DL_STREAM, C_UL_STREAM = 32, 96
 CD_MALFORMED, CD_SEQ_GAP_C, CD_SEQ_GAP_U, CD_EARLY, CD_LATE, CD_DUPLICATE, CD_MISSING, CD_UNSCHEDULED = range(8)
 CU_MALFORMED, CU_TX_DROP_GRANT = 0, 2
@@ -249,6 +250,17 @@ def check_sections(model, m, c):
     c.eq("UL backward step, held section", add(m, UL, 0, x, 0, 1, 3, 1, 1, 9, 3, in_window), SECT_SLOT)
     model.gfh_model_ul_time(m, air(model, (x - 1) * 14 + 1))
     c.eq("UL section emptied by the step", add(m, UL, 0, x, 0, 1, 4, 0, 1, 9, 3, in_window), SECT_ACCEPT)
+
+    # UL late test at the queue exit: a forward step has ended symbol 4 of x
+    model.gfh_model_ul_time(m, (air(model, x * 14 + 5) - 1) % PERIOD)
+    c.eq("UL first symbol still on air", add(m, UL, 1, x, 4, 1, 5, 0, 1, 9, 3, in_window), SECT_ACCEPT)
+    model.gfh_model_ul_time(m, air(model, x * 14 + 5))
+    c.eq("UL first symbol ended", add(m, UL, 1, x, 4, 1, 6, 1, 1, 9, 3, in_window), SECT_LATE)
+    c.eq("UL earlier first symbol, later ones ahead", add(m, UL, 1, x, 2, 5, 7, 2, 1, 9, 3, in_window), SECT_LATE)
+    c.eq("UL first symbol after the ended one", add(m, UL, 1, x, 5, 1, 8, 3, 1, 9, 3, in_window), SECT_ACCEPT)
+    c.eq("UL next slot before the ended symbol number", add(m, UL, 1, x + 1, 0, 1, 9, 0, 1, 9, 3, in_window), SECT_ACCEPT)
+    c.eq("UL late before range", add(m, UL, 1, x, 0, 1, 10, 270, 4, 9, 3, in_window), SECT_LATE)
+    c.eq("UL late rejects counted", model.gfh_model_counter(m, C_UL_REJ_LATE), 3)
 
 
 def check_layer_cut(model, m, c):
