@@ -561,14 +561,30 @@ Tests
        leave exact, and ``UL_SYM_DISCARD`` follows the model.
      - interface specification "Time steps" (capture half started again by a forward step)
    * - ``ul_section_after_capture``
-     - The step of ``ul_step_first_beat`` with the first beat of m = (s + 1, k) in N and no packet
-       before it. Full-band sections of m on the 4 layers arrive with their last MAC beat 3,015,
-       1,014, 415, 166, 64 and 24 cycles before N, one round each, so the later ones leave their
-       record queue after the strobe in N that ends m. Each round checks that every packet the
-       model makes is sent exact or counted. The model accepts every such section, while the
-       specification now rejects one that leaves in E + 2 or later as ``UL_REJ_LATE`` and leaves
-       E − 63 to E + 1 undefined (E the strobe that ends the first symbol), so the test fails at
-       24 cycles until the test and model follow that rule.
+     - The rounds of ``ul_late_after_strobe`` with "now" in N at the end of m, so the strobe that
+       ends m comes in N and radio RX starts m in the stepped time. In the first round the target
+       leaves its queue after N + 1 and is rejected as ``UL_REJ_LATE``. In the second, N is 300
+       cycles after the T that the first round found, so the target is in the table before the
+       capture of m can start, and it leaves with the other sections of m as exact packets.
+     - interface specification "Time step against a queued UL section" (late test)
+   * - ``ul_late_after_strobe``
+     - Carrier 0 at 273 PRBs, 4 layers and 9 bits. Every layer has a 48-PRB section of
+       m = (s + 1, k). On one layer a later section (the 73 PRBs of m + 1 above 199), a
+       14-symbol section over PRBs 0 to 199, a one-symbol section that overlaps it and the target
+       (the last 25 PRBs of m) arrive back to back. A forward step follows with N 55 cycles after
+       the first frame, 6 cycles after the target's last MAC beat, and "now" in N 2 or 4 cycles
+       (one round each) before the end of m. The target leaves its queue (T, 3 cycles before
+       ``o_irq`` rises for the overlap) after E + 1, E being the strobe that ends m, so it is
+       counted once in ``UL_REJ_LATE`` and makes no packet. The other sections of m and those of
+       m + 1 leave as exact packets. A round whose T is within 2 cycles of the cycles that the
+       specification leaves undefined fails.
+     - interface specification "Time step against a queued UL section" (late test)
+   * - ``ul_late_step_past``
+     - The rounds of ``ul_late_after_strobe`` with "now" in N 2,000 cycles past the end of m, so
+       the step itself ends m and m is not captured. A target that leaves its queue after N + 1
+       is rejected as ``UL_REJ_LATE``. In the second round N is 300 cycles after the T that the
+       first round found, and the target is accepted but makes no packet and is not counted. The
+       sections of m + 1 leave as exact packets.
      - interface specification "Time step against a queued UL section" (late test)
    * - ``ul_step_double_hold``
      - Carrier 0 at 64 PRBs, 4 layers and 9 bits. Symbol (x, 13) has 64 one-PRB sections per layer.

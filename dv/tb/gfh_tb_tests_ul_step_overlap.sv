@@ -23,9 +23,6 @@ module gfh_tb_tests_ul_step_overlap;
   // strobe, past the 4,000 cycles the next slot's sections need to enter the table.
   localparam int HELD_FIRST = 4000;
 
-  // SECTIONS AGAINST THE CAPTURE START
-  localparam int LATE_FIRST = 4090;  // first beat of the target symbol after the strobe before N
-
   // TWO STEPS
   localparam int HOLD_PRBS = 64;  // 64 one-PRB sections per layer in the symbol before the steps
   localparam int HOLD_EDGE_AFTER = 40;  // N1 after its first beat, while the lists are read
@@ -35,7 +32,6 @@ module gfh_tb_tests_ul_step_overlap;
 
   int beams[NLAYER] = '{41, 42, 43, 44};
   int gaps[$] = '{0, 5, 10, 20, 40};
-  int leads[$] = '{3000, 1000, 400, 150, 50, 10};
   int spacings[$] = '{1370, 1395};
   bit pps_step;
   string failures;
@@ -251,90 +247,6 @@ module gfh_tb_tests_ul_step_overlap;
     tb_top.u_env.check_time_steps();
     tb_top.u_env.expect_counter(C_UNDERRUN, 0, "underrun");
     if (failures != "") tb_fail({"capture half started again across a step:", failures});
-  endtask
-
-  // SECTIONS AGAINST THE CAPTURE START, ONE ROUND
-  // Full-band sections of m = (s + 1, k) on every layer arrive in slot s + 1's window with their
-  // last MAC beat about lead cycles before N, and a forward step makes the packet that radio RX
-  // starts in N the capture of m. With small leads the sections enter the table after that
-  // capture has started. Each of their packets must leave exact or be counted.
-  task automatic late_round(int s, int k, int lead);
-    int m;
-    int made;
-    int flushed;
-    ul_tally_t first;
-    ul_tally_t last;
-    rx_frame frames[$];
-    longint strobe_cyc;
-    longint n_cyc;
-    longint edge_cyc;
-    longint sec;
-    int unsigned ns;
-    longint last_arrival;
-    string what;
-    string wrong;
-    /*verilator no_inline_task*/
-    m = (s + 1) * 14 + k;
-    strobe_cyc = cyc_of(air_of(s * 14 + k + 1), cyc_now());
-    n_cyc = strobe_cyc + LATE_FIRST;
-    for (int l = 0; l < LAYERS; l++)
-      frames.push_back(tb_top.u_env.cplane_frame(M_UL, 0, l, s + 1, k, 1, SECT_ID + l, 0, PRBS,
-                                                 beams[l]));
-    plan_step(n_cyc, air_of(m + 1), edge_cyc, sec, ns);
-    tb_top.u_tests_capture_step.take_tally(first);
-    gfh_dpi_ul_step(n_cyc);
-    fork
-      tb_top.u_timing.pps(sec, ns, pps_step, edge_cyc);
-      tb_top.u_phy.send_symbol(m, n_cyc - tb_top.u_phy.ul_latency, m);
-      begin
-        // four 60-byte frames back to back take about 60 core cycles
-        tb_top.u_env.wait_cycles(n_cyc - lead - 64 - cyc_now());
-        foreach (frames[i]) tb_top.u_mac.send(frames[i]);
-      end
-    join
-    last_arrival = 0;
-    foreach (frames[i]) if (frames[i].last_cyc > last_arrival) last_arrival = frames[i].last_cyc;
-    what = $sformatf("symbol %0d, last section beat %0d cycles before N", m, n_cyc - last_arrival);
-    if (!pps_step) tb_fail({what, ": step not seen by the testbench"});
-    if (tb_top.u_rx_first.last_at(0) != n_cyc)
-      tb_fail($sformatf("%s: first beat in %0d, planned %0d", what, tb_top.u_rx_first.last_at(0),
-                        n_cyc));
-    tb_top.u_tests_capture_step.wait_packets_out(cyc_now() + 4 * SENT_WAIT, what);
-    tb_top.u_env.wait_cycles(SENT_WAIT);
-    tb_top.u_tests_capture_step.take_tally(last);
-    wrong = round_counts(first, last);
-    tb_top.u_tests_capture_step.model_packets(m, made, flushed);
-    if (made != LAYERS || flushed != 0 || unsent_of(m) != 0)
-      wrong = {wrong, $sformatf(" model %0d packets, %0d flushed, %0d not sent;", made, flushed,
-                                unsent_of(m))};
-    tb_info($sformatf("%s: %0d packets, %0d not sent%s", what, made, unsent_of(m),
-                      wrong == "" ? "" : {", wrong:", wrong}));
-    if (wrong != "") failures = {failures, "\n  ", what, ":", wrong};
-  endtask
-
-  task automatic ul_section_after_capture();
-    int x;
-    int s;
-    int k;
-    /*verilator no_inline_task*/
-    watchdog_cycles = 2_600_000;
-    x = 1600;
-    setup(x, PRBS);
-    s = x + 1;
-    k = 1;
-    foreach (leads[i]) begin
-      late_round(s, k, leads[i]);
-      s += 1;
-      k += 3;
-      if (k > 10) begin
-        s += 1;
-        k = 1;
-      end
-    end
-    tb_top.u_env.check_model_counters("end of test");
-    tb_top.u_env.check_time_steps();
-    tb_top.u_env.expect_counter(C_UNDERRUN, 0, "underrun");
-    if (failures != "") tb_fail({"sections entering the table after their capture:", failures});
   endtask
 
   // TWO STEPS WITHIN ONE HOLD, ONE ROUND

@@ -219,6 +219,7 @@ module tb_top;
   gfh_tb_tests_sect_timing u_tests_sect_timing ();
   gfh_tb_tests_rx_gap u_tests_rx_gap ();
   gfh_tb_tests_ul_step_overlap u_tests_ul_step_overlap ();
+  gfh_tb_tests_ul_late u_tests_ul_late ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -381,8 +382,10 @@ module tb_top;
       "ul_unfit_drop": u_tests_capture_step.ul_unfit_drop();
       "ul_step_frames": u_tests_ul_step_frames.ul_step_frames();
       "capture_step_inflight": u_tests_ul_step_overlap.capture_step_inflight();
-      "ul_section_after_capture": u_tests_ul_step_overlap.ul_section_after_capture();
+      "ul_section_after_capture": u_tests_ul_late.ul_section_after_capture();
       "ul_step_double_hold": u_tests_ul_step_overlap.ul_step_double_hold();
+      "ul_late_after_strobe": u_tests_ul_late.ul_late_after_strobe();
+      "ul_late_step_past": u_tests_ul_late.ul_late_step_past();
       "sect_queue_full_lanes": u_tests_sect_timing.sect_queue_full_lanes();
       "dl_head_pop_race": u_tests_sect_timing.dl_head_pop_race();
       "car_slot_edge": u_tests_sect_timing.car_slot_edge();
