@@ -569,9 +569,9 @@ Tests
      - interface specification "Time step against a queued UL section" (late test)
    * - ``ul_late_after_strobe``
      - Carrier 0 at 273 PRBs, 4 layers and 9 bits. Every layer has a 48-PRB section of
-       m = (s + 1, k). On one layer a later section (the 73 PRBs of m + 1 above 199), a
-       14-symbol section over PRBs 0 to 199, a one-symbol section that overlaps it and the target
-       (the last 25 PRBs of m) arrive back to back. A forward step follows with N 55 cycles after
+       m = (s + 1, k). On one layer a later section (PRBs 200 to 272 of m + 1), a section
+       over PRBs 0 to 199 of m + 1, a section that overlaps it and the target (the last 25 PRBs
+       of m) arrive back to back. A forward step follows with N 55 cycles after
        the first frame, 6 cycles after the target's last MAC beat, and "now" in N 2 or 4 cycles
        (one round each) before the end of m. The target leaves its queue (T, 3 cycles before
        ``o_irq`` rises for the overlap) after E + 1, E being the strobe that ends m, so it is

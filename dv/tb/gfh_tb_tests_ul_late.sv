@@ -16,9 +16,8 @@ module gfh_tb_tests_ul_late;
   localparam int LOCK_LEAD = 92160;
   localparam int SENT_WAIT = 6000;
 
-  // Sections of one round, all of slot s + 1. The busy section is the 14-symbol one of the
-  // specification's way to fix T, over PRBs 0 to 199, so the sections of m and m + 1 keep to
-  // PRBs 200 and up.
+  // Sections of one round, all of slot s + 1. The busy section and the one that overlaps it are
+  // in symbol m + 1 over PRBs 0 to 199, so the other sections keep to PRBs 200 and up.
   localparam int BUSY_PRBS = 200;
   localparam int EARLY_FIRST = BUSY_PRBS;
   localparam int EARLY_PRBS = 48;
@@ -149,14 +148,13 @@ module gfh_tb_tests_ul_late;
 
   // ONE ROUND
   // Symbol m = (s + 1, k) with k at least 1. Every layer has an early section of m. On the
-  // target's layer a later section (m + 1), the busy section, a one-symbol section that overlaps
-  // it in symbol 13 and the target (m) are queued back to back in symbol k + 1 of slot s, and a
+  // target's layer a later section, the busy section, a section that overlaps it, all three of
+  // m + 1, and the target (m) are queued back to back in symbol k + 1 of slot s, and a
   // PPS steps time forward with N n_after cycles after the first frame and "now" in N land cycles
   // past air(m + 1). With land at or below zero the strobe that ends m comes in E = N - land, and
   // with land above zero the step itself ends m. The target leaves its queue 3 cycles before
   // o_irq rises for the overlap (T), and the rule of the specification gives its outcome from T.
-  // The later and busy sections leave their queue long before N, so they are tested before the
-  // step and accepted, and make packets of the symbols captured from m on. Radio RX sends the
+  // The later and busy sections leave their queue long before N and are accepted. Radio RX sends the
   // symbols from the first strobe after N - 1 on until m + 1 is captured.
   task automatic late_round(int s, int k, int layer, int land, int n_after,
                             output int take_rel);
@@ -198,14 +196,14 @@ module gfh_tb_tests_ul_late;
       tb_top.u_env.send_cplane(M_UL, 0, l, s + 1, k, 1, EARLY_ID + l, EARLY_FIRST, EARLY_PRBS,
                                beams[l]);
 
-    // Queued sections once the busy section's first symbol opens, clear of DL play-out
+    // Queued sections once m + 1 opens, clear of DL play-out
     tb_top.u_tests_capture_step.wait_after(tadd(air_of(s * 14 + k + 2), MARGIN));
     tb_top.u_tests_pop_race.wait_quiet();
     tb_top.u_mac.wait_rx_idle();
     tb_top.u_tests_pop_race.arm_rise(what);
-    busy = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, 0, 14, BUSY_ID, 0, BUSY_PRBS,
+    busy = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, BUSY_ID, 0, BUSY_PRBS,
                                      beams[layer]);
-    overlap = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, 13, 1, OVERLAP_ID, 0, 1,
+    overlap = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, OVERLAP_ID, 0, 1,
                                         beams[layer]);
     target = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k, 1, TARGET_ID, TARGET_FIRST,
                                        TARGET_PRBS, beams[layer], 0, -1, 0);
@@ -279,11 +277,12 @@ module gfh_tb_tests_ul_late;
     if (late_after - late_before != longint'(reject))
       wrong = {wrong, $sformatf(" UL_REJ_LATE +%0d;", late_after - late_before)};
     for (int d = 0; d <= 1; d++) begin
-      expected = (BUSY_PRBS + per_packet - 1) / per_packet;
       if (d == 0 && land > 0) expected = 0;
       else if (d == 0)
-        expected += LAYERS + (reject ? 0 : (TARGET_PRBS + per_packet - 1) / per_packet);
-      else expected += (LATER_PRBS + per_packet - 1) / per_packet;
+        expected = LAYERS + (reject ? 0 : (TARGET_PRBS + per_packet - 1) / per_packet);
+      else
+        expected = (BUSY_PRBS + per_packet - 1) / per_packet +
+            (LATER_PRBS + per_packet - 1) / per_packet;
       tb_top.u_tests_capture_step.model_packets(m + d, made, flushed);
       if (made != expected || flushed != 0 ||
           tb_top.u_tests_ul_step_overlap.unsent_of(m + d) != 0)
