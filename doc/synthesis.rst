@@ -150,42 +150,27 @@ the RTL.
 
 The reference pin adds the insertion delay of the clock tree once the layout has built it. With the
 ideal clocks of ``make synth`` and ``make sta-top`` its clock arrives at 0 ps, so the port delays are
-the same as when they were counted from the clock edge. The nine unit runs made on commit 97098bb,
-the first with the reference pin, confirm this (next section).
+the same as when they were counted from the clock edge.
 
 Results
 -------
 
-The figures below are from ``make synth`` on commit 758dfac for ten units and the glue of the top
-level: the time base, CSR block, ingress, decompressor, beamformer, combiner, play-out, UL capture,
-transmit scheduler and egress. The eleven runs took 48 min on two jobs beside two layout runs and test
-builds, with at most 0.9 GB in one process. The jitter buffer, both section tables and both weight
-stores are from commit 156cc9e. Their files have not changed since, and the package has only gained
-the tag bit of three records (the capture configuration, the UL grant and the queued UL section),
-which these five units do not use.
+The figures below are from ``make synth`` on commit e09af04, with every one of the 15 runs made on
+that commit, one unit at a time (``make -f syn/synth.mk SYNTH_UNITS=<unit>``). The runs took
+50 min 48 s in all beside two layout runs and test builds, with at most 2.2 GB in one process (the UL
+section table).
 
-Nine of the ten units gave the cells and slacks of their previous runs again, digit for digit. The
-CSR block, last run on commit 509e1d6, has since rounded the bucket rule to whole beats, and went from
-53,243 cells and 659.0 ps to 53,573 cells and 562.1 ps. Its worst path now runs from the time base
-(``i_tb``) into the carrier configuration of ``gfh_csr_cfg``, a module that did not change, so the
-slack follows the mapping of the flattened unit.
+Twelve units gave the cells and slacks of their previous runs again. Three have new figures:
 
-Three units changed after commit 758dfac and were synthesized again on their new RTL. Both section
-tables (commit 92df76b) register every path between their glue and their lanes, and the UL capture
-(commit 64c6551) carries the capture decision of each beat with it. The table gives their figures.
-The worst path of the UL capture is the one from ``i_car`` into ``dec1_cfg_r`` that it had before.
-The CSR block gained one output in commit c07a2b9 (the carrier schedule change a cycle ahead) and the
-transmit scheduler a wider progress input in commit 64c6551. Neither was synthesized again, so their
-rows are those of commit 758dfac, and the sum of the cells is not given for the current commit.
-
-On commit 97098bb we synthesized nine units again: the time base, ingress, jitter buffer, both weight
-stores, play-out, uplink capture, transmit scheduler and egress. Eight of
-them contain a RAM wrapper, whose macro-shape function moved into ``gfh_ram_pkg`` after commit
-55fd50c. Each of the nine gave the summary and the three worst setup and hold paths of its run on
-commit 55fd50c again, digit for digit, and the same netlist once the source-line attributes are
-removed. Neither the moved shape function nor the reference pin of the port delays therefore changes
-a cell or a slack. The nine runs took 48 min 47 s one after another on one job, with at most 1.1 GB in
-one process.
+- ``gfh_csr`` (53,205 cells, 260.3 ps) now has its worst path from the time base (``i_tb``) straight
+  through to the new ``o_car_load`` output, the carrier schedule change a cycle ahead. The path has no
+  register in the unit, so it takes the 20 % budget on both sides, and ``make sta-top`` times it with
+  its real ends.
+- ``gfh_tx_sched`` (29,200 cells, 253.3 ps) still has its worst path from the shaper settings
+  (``i_cfg``) through an OR chain into ``cap_threshold_r`` of ``gfh_shaper``. That module has not
+  changed, so the slack follows the mapping of the rest of the flattened unit.
+- ``gfh_ul_capture`` (107,609 cells, 482.0 ps) now has its worst path from ``i_buf_word`` through the
+  bank select into the chip enable of a capture buffer macro.
 
 Setup is at WC and hold at BC. A slack is the worst over the unit in picoseconds, and the hold column
 gives the MAC clock in parentheses where a unit has one. Cells are the mapped Yosys count, macros
@@ -211,9 +196,9 @@ included, before the fan-out buffers.
      - 33.2
      - 0
    * - ``gfh_csr``
-     - 53,573
+     - 53,205
      - 0
-     - 562.1
+     - 260.3
      -
      - 0
      - 35.7
@@ -299,17 +284,17 @@ included, before the fan-out buffers.
      - −6.6
      - 274
    * - ``gfh_ul_capture``
-     - 107,713
+     - 107,609
      - 112
-     - 384.9
+     - 482.0
      -
      - 0
-     - 15.2
+     - 15.1
      - 0
    * - ``gfh_tx_sched``
-     - 28,474
+     - 29,200
      - 16
-     - 136.2
+     - 253.3
      -
      - 0
      - 9.4
@@ -323,19 +308,16 @@ included, before the fan-out buffers.
      - 22.1 (MAC 36.7)
      - 0
 
-On commit 758dfac the 15 runs added up to 1,011,237 cells, one run for every unit instance of the
-top level.
+On commit e09af04 the 15 runs add up to 1,011,834 cells and 768 macros, one run for every unit
+instance of the top level.
 
-Since commit 2aa9eb2, ``gfh_cmac`` builds its multiplies from radix-4 Booth partial products and a
-carry-save tree, and both units meet setup. On commit ab65dc8, where each multiply was split into two
-16 × 8 partial multiplies, they failed by 49.3 ps and 24.4 ps, inside the partial multiply of one
-cell, with 127,328 and 131,591 cells. The worst paths of the cell are now the stage-2 add of sum and
-carry into ``prod_r``. Stage 1, from the operand registers through the partial products and the
-compressor tree to ``partial_sum_r`` and ``partial_carry_r``, has 718.0 ps to spare in the
-beamformer and 737.8 ps in the combiner. We timed stage 1 with a report of its endpoints alone on the
-netlists of the two runs, because it is not among their three worst paths. Both units are built from
-four chains that each keep their own sample skew, and synthesis merges the equal sample registers of
-the chains, so a stage-1 path can start in one chain and end in another.
+The beamformer and combiner build each multiply of ``gfh_cmac`` from radix-4 Booth partial products
+and a carry-save tree. Their worst paths are the stage-2 add of sum and carry into ``prod_r``. Stage 1,
+from the operand registers through the partial products and the compressor tree to
+``partial_sum_r`` and ``partial_carry_r``, is not among their three worst paths, and we timed it with
+a report of its endpoints alone on the netlists of commit 758dfac, which give the same cells and
+slacks as those of commit e09af04. Synthesis merges the equal sample registers of the four chains, so
+a stage-1 path can start in one chain and end in another.
 
 .. list-table::
    :header-rows: 1
@@ -361,19 +343,12 @@ the chains, so a stage-1 path can start in one chain and end in another.
      - ``g_layer[2].u_chain.g_stage[0].u_cmac.partial_carry_r[1][23]``
      - 737.8
 
-The section tables take their worst path from ``i_cons_slot`` through ``car_cfg_for_slot`` into the
-stream size registers (``next_prb_r`` or ``cons_prb_r``), not through a pop decision. The worst path
-of ``gfh_tx_sched`` runs from the shaper settings (``i_cfg``) through an OR chain into
-``cap_threshold_r`` of ``gfh_shaper``. That module has not changed. The same path had 290.2 ps on
-commit 55fd50c, 140.6 ps on commit 4dc6cfd, 217.2 ps on commit d869d16 and 136.2 ps on commit
-73dc99a, so its mapping follows the rest of the flattened unit. On commit 73dc99a the grant decision
-keeps its margin: the bucket compare into ``c6_oversize_r`` has 919.5 ps, the grant register
-941.2 ps and the token loop (``tokens_r``) 521.3 ps. Every other unit meets setup with at least
-277 ps to spare. The hold failures are
-all input ports that write a register file directly: ``i_tb`` into the ingress side FIFO, and
-``i_bf_y`` and ``i_bf_user`` into the play-out FIFO. The port arrives at 43 ps against the macro's
-50 ps hold. In the design these ports are driven by flops, and with their real drivers both paths
-meet hold (next section).
+The UL section table takes its worst path from a row write address of a lane into its section
+counts (``sect_cnt_r``), and the DL table from ``i_cons_slot`` into ``next_old_r``. Every unit meets
+setup with at least 253 ps to spare. The hold failures are all input ports that write a register file
+directly: ``i_tb`` into the ingress side FIFO, and ``i_bf_y`` and ``i_bf_user`` into the play-out
+FIFO. The port arrives at 43 ps against the macro's 50 ps hold. In the design these ports are driven
+by flops, and with their real drivers both paths meet hold (next section).
 
 Paths between units
 -------------------
@@ -386,13 +361,13 @@ netlists of ``make synth``, and runs outside CI.
   is the glue of the top level, 3,497 cells: the OR trees that merge the counter and interrupt events,
   and the split of the C-plane record valid by direction.
 - ``syn/sta_top.tcl`` links the glue and the 15 unit netlists (``1_2_yosys.v`` of each run) under
-  ``gfh_top`` in OpenROAD, flat, 1,015,578 cells in all. Every instance takes the run with its own
+  ``gfh_top`` in OpenROAD, flat, 1,015,331 cells in all. Every instance takes the run with its own
   parameters, so ``u_dl_sect_table`` and ``u_ul_weights`` take the ``gfh_sect_table_dl`` and
   ``gfh_weight_store_ul`` netlists, renamed. The Verilog reader takes no parameter lists, so
   ``syn/synth.mk`` strips them from the glue netlist.
 - ``syn/constraint.sdc`` is read at the top ports, so both clocks and all port delays are those of the
   block. ``repair_design -pre_placement`` then buffers the whole design as in the unit runs, which adds
-  171,081 buffers.
+  171,052 buffers.
 - Every top-level net is traced from the unit pins that it reaches, back through the glue cells, to
   the unit pins or input ports that drive it. For every pair of driving and receiving unit, OpenSTA
   reports the paths through the driving pins and then the receiving pins, setup at WC and hold at BC.
@@ -400,105 +375,99 @@ netlists of ``make synth``, and runs outside CI.
 
 The figures of every pair go to ``top_timing.txt`` and the worst setup and hold path of every pair to
 ``top_paths.txt``, in ``build/synth/gfh_top_glue/reports/asap7/gfh_top_glue/base/``. The run below is
-on commit f0e1d72, with the glue synthesized again on that commit (3,497 cells) and the unit netlists
-of that time. The beamformer, combiner, transmit scheduler, egress, UL capture and CSR block have new
-netlists since, and ``make sta-top`` has not been run on the netlists of commit 758dfac, so the
-crossings of these six units below are those of their older netlists. The run took 25 min 46 s on one job, with at most 6.8 GB, and linked 1,186,644 cells
-once buffered. Three earlier runs also met every crossing. On commit 4dc6cfd the closest crossing was
-the same as below at 128.5 ps, and on commit 97098bb at 77.3 ps. On the unit netlists of commit
-ab65dc8, before the new multiplier of the beamformer and combiner, the worst setup slack of the linked
-design was −49.3 ps, inside the beamformer as in its unit run.
+``make sta-top`` on commit e09af04, on the 15 unit netlists of the table above and the glue
+synthesized on the same commit (3,497 cells). It took 16 min 41 s on one job, with at most 7.1 GB,
+and linked 1,186,368 cells once buffered.
 
 Every crossing meets setup at WC and hold at BC, and no endpoint fails. Slacks are in picoseconds, and
 the last two rows take the ports of the top level together.
 
 ===================  ===================  =============  ============  =======================
-Driving unit         Receiving unit       Setup WC (ps)  Hold BC (ps)  Failing (setup, hold)  
+Driving unit         Receiving unit       Setup WC (ps)  Hold BC (ps)  Failing (setup, hold)
 ===================  ===================  =============  ============  =======================
 ``u_bfp_decomp``     ``u_dl_jb``          1,259.0        62.5          0, 0
 ``u_bfp_decomp``     ``u_ingress``        768.6          73.5          0, 0
-``u_csr``            ``u_dl_jb``          877.2          87.4          0, 0
-``u_csr``            ``u_dl_sect_table``  589.3          63.4          0, 0
-``u_csr``            ``u_dl_weights``     1,076.2        63.0          0, 0
-``u_csr``            ``u_egress``         898.1          51.8          0, 0
-``u_csr``            ``u_ingress``        784.5          79.8          0, 0
-``u_csr``            ``u_playout``        798.0          65.9          0, 0
-``u_csr``            ``u_tx_sched``       426.9          37.8          0, 0
-``u_csr``            ``u_ul_capture``     711.2          66.9          0, 0
-``u_csr``            ``u_ul_sect_table``  597.5          64.3          0, 0
-``u_csr``            ``u_ul_weights``     1,005.8        63.0          0, 0
+``u_csr``            ``u_dl_jb``          881.4          89.3          0, 0
+``u_csr``            ``u_dl_sect_table``  681.6          50.7          0, 0
+``u_csr``            ``u_dl_weights``     1,018.0        63.1          0, 0
+``u_csr``            ``u_egress``         977.6          50.8          0, 0
+``u_csr``            ``u_ingress``        788.9          79.3          0, 0
+``u_csr``            ``u_playout``        767.6          65.7          0, 0
+``u_csr``            ``u_tx_sched``       463.2          37.8          0, 0
+``u_csr``            ``u_ul_capture``     677.9          63.5          0, 0
+``u_csr``            ``u_ul_sect_table``  681.6          49.6          0, 0
+``u_csr``            ``u_ul_weights``     1,010.8        63.1          0, 0
 ``u_dl_beamformer``  ``u_playout``        1,213.8        9.8           0, 0
 ``u_dl_jb``          ``u_bfp_decomp``     616.1          128.1         0, 0
 ``u_dl_jb``          ``u_csr``            1,391.0        79.3          0, 0
 ``u_dl_jb``          ``u_playout``        975.1          50.5          0, 0
 ``u_dl_sect_table``  ``u_csr``            1,387.6        71.2          0, 0
 ``u_dl_sect_table``  ``u_playout``        1,035.2        60.1          0, 0
-``u_dl_weights``     ``u_csr``            1,129.1        72.3          0, 0
+``u_dl_weights``     ``u_csr``            1,193.3        74.7          0, 0
 ``u_dl_weights``     ``u_playout``        1,425.7        75.9          0, 0
-``u_egress``         ``u_csr``            1,207.2        78.9          0, 0
-``u_egress``         ``u_tx_sched``       551.4          48.9          0, 0
-``u_egress``         ``u_ul_capture``     572.3          39.6          0, 0
+``u_egress``         ``u_csr``            1,202.7        78.9          0, 0
+``u_egress``         ``u_tx_sched``       732.7          48.9          0, 0
+``u_egress``         ``u_ul_capture``     577.5          38.7          0, 0
 ``u_ingress``        ``u_bfp_decomp``     1,011.0        66.3          0, 0
 ``u_ingress``        ``u_csr``            1,383.3        69.0          0, 0
-``u_ingress``        ``u_dl_sect_table``  1,290.0        62.0          0, 0
+``u_ingress``        ``u_dl_sect_table``  1,289.9        62.0          0, 0
 ``u_ingress``        ``u_ul_sect_table``  1,307.8        62.0          0, 0
 ``u_playout``        ``u_csr``            1,120.0        78.8          0, 0
 ``u_playout``        ``u_dl_beamformer``  1,482.3        36.7          0, 0
 ``u_playout``        ``u_dl_jb``          725.9          51.8          0, 0
-``u_playout``        ``u_dl_sect_table``  576.3          37.2          0, 0
+``u_playout``        ``u_dl_sect_table``  654.8          37.2          0, 0
 ``u_playout``        ``u_dl_weights``     636.2          52.6          0, 0
-``u_time_base``      ``u_csr``            801.5          80.8          0, 0
+``u_time_base``      ``u_csr``            681.6          80.8          0, 0
 ``u_time_base``      ``u_dl_jb``          1,326.1        106.9         0, 0
 ``u_time_base``      ``u_dl_sect_table``  1,416.2        80.7          0, 0
-``u_time_base``      ``u_egress``         785.6          68.2          0, 0
-``u_time_base``      ``u_ingress``        1,335.5        23.5          0, 0
-``u_time_base``      ``u_playout``        754.5          67.6          0, 0
-``u_time_base``      ``u_tx_sched``       995.4          63.6          0, 0
-``u_time_base``      ``u_ul_capture``     752.6          67.6          0, 0
-``u_time_base``      ``u_ul_sect_table``  1,382.6        67.6          0, 0
-``u_tx_sched``       ``u_csr``            1,079.4        93.1          0, 0
-``u_tx_sched``       ``u_egress``         595.7          62.5          0, 0
-``u_tx_sched``       ``u_ul_sect_table``  1,201.0        37.2          0, 0
+``u_time_base``      ``u_egress``         735.6          71.9          0, 0
+``u_time_base``      ``u_ingress``        1,362.0        23.6          0, 0
+``u_time_base``      ``u_playout``        751.7          67.7          0, 0
+``u_time_base``      ``u_tx_sched``       968.5          63.7          0, 0
+``u_time_base``      ``u_ul_capture``     776.0          66.6          0, 0
+``u_time_base``      ``u_ul_sect_table``  1,416.2        66.6          0, 0
+``u_tx_sched``       ``u_csr``            1,094.1        93.1          0, 0
+``u_tx_sched``       ``u_egress``         1,153.0        62.5          0, 0
+``u_tx_sched``       ``u_ul_sect_table``  999.9          77.4          0, 0
 ``u_ul_capture``     ``u_csr``            1,373.7        91.3          0, 0
-``u_ul_capture``     ``u_egress``         572.3          97.7          0, 0
-``u_ul_capture``     ``u_tx_sched``       813.8          65.0          0, 0
+``u_ul_capture``     ``u_egress``         577.5          97.7          0, 0
+``u_ul_capture``     ``u_tx_sched``       744.8          64.6          0, 0
 ``u_ul_capture``     ``u_ul_combiner``    1,264.6        36.7          0, 0
-``u_ul_capture``     ``u_ul_sect_table``  520.7          37.2          0, 0
+``u_ul_capture``     ``u_ul_sect_table``  727.4          37.0          0, 0
 ``u_ul_capture``     ``u_ul_weights``     700.7          37.6          0, 0
-``u_ul_combiner``    ``u_ul_capture``     1,279.4        36.7          0, 0
+``u_ul_combiner``    ``u_ul_capture``     1,263.4        36.7          0, 0
 ``u_ul_sect_table``  ``u_csr``            1,388.7        70.7          0, 0
-``u_ul_sect_table``  ``u_tx_sched``       221.1          90.2          0, 0
+``u_ul_sect_table``  ``u_tx_sched``       149.4          84.2          0, 0
 ``u_ul_sect_table``  ``u_ul_capture``     1,450.0        60.9          0, 0
-``u_ul_weights``     ``u_csr``            1,101.5        84.2          0, 0
+``u_ul_weights``     ``u_csr``            1,165.5        85.4          0, 0
 ``u_ul_weights``     ``u_ul_capture``     1,427.4        77.8          0, 0
-input ports          every unit           365.8          22.1          0, 0
+input ports          every unit           435.3          22.1          0, 0
 every unit           output ports         947.5          42.2          0, 0
 ===================  ===================  =============  ============  =======================
 
-Setup is tightest from the uplink section table into the transmit scheduler, at 221.1 ps. The path
+Setup is tightest from the uplink section table into the transmit scheduler, at 149.4 ps. The path
 starts at the row-select register of the section-list RAM wrapper and runs through its buffer tree
-and the macro read multiplexer to ``o_list_sect``, and in ``gfh_tx_copy`` on into the packet count of
-the section, which compares the section's PRB count with nine multiples of the PRBs per packet and
-sums the results. The next closest crossings are the shaper settings of the CSR block into the
-transmit scheduler (426.9 ps), the worst path of that unit's own run, and the consumer slot of the
-uplink capture into the uplink section table (520.7 ps), which ends in the stream size registers as
-the worst path of the table's own run does.
+and the macro read multiplexer out of the table, and in ``gfh_tx_copy`` on through a carry chain and
+a compare into ``discard_r``. The next closest crossings are the shaper settings of the CSR block into
+the transmit scheduler (463.2 ps), the worst path of that unit's own run, and the input ports into
+egress (435.3 ps, the core reset).
 
-Four crossings have a combinational path through a unit:
+Five crossings have a combinational path through a unit:
 
+- the symbol slot of the time base through the CSR block (``o_car_load``) into the lane hold of both
+  section tables (681.6 ps, listed for the CSR block and the time base as drivers)
 - the buffer request of egress through the bank-conflict check of the uplink capture buffer to its
-  grant and back into egress (572.3 ps, listed for both directions)
+  grant and back into egress (577.5 ps, listed for both directions)
 - the core reset through ``o_ready`` of the decompressor into ingress (768.6 ps)
-- the core reset through egress into the shaper of the transmit scheduler (551.4 ps)
+- the core reset through egress into the shaper of the transmit scheduler (732.7 ps)
 - the core reset through the uplink capture to ``o_rrx_tready`` (948.9 ps)
 
 Hold is tightest where a flop of one unit writes a register file of another. The beamformer output
 register reaches the play-out FIFO with 9.8 ps to spare over the macro's 50 ps hold time, and the time
-base reaches the ingress side FIFO with 23.5 ps. These are the two hold failures of the unit runs,
-which go away with their real drivers. No input port of the top level misses hold in this run, the
-closest being ``i_rst_n`` at 22.1 ps. Over the whole linked design the worst setup slack is
-221.1 ps, the crossing above, and the worst hold slack is 9.4 ps, the figure of the transmit
-scheduler's own run.
+base reaches the ingress side FIFO with 23.6 ps. These are the two hold failures of the unit runs,
+which go away with their real drivers. No input port of the top level misses hold, the closest being
+at 22.1 ps. Over the whole linked design the worst setup slack is 149.4 ps, the crossing above, and
+the worst hold slack is 9.4 ps, the figure of the transmit scheduler's own run.
 
 Hold is checked with ideal clocks and no clock uncertainty, before clock-tree synthesis and hold
 repair. Margins of 10 to 25 ps can be smaller than the clock skew of the placed design, so the
