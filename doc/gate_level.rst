@@ -41,11 +41,10 @@ with an unknown enable writes X. Verilator turns the X of the models into random
 Netlists of the runs
 --------------------
 
-The latest runs are on the RTL of commit 758dfac. The netlists of ten units and the glue of
-``gfh_top`` come from ``make synth`` on that commit. Those of the jitter buffer, both section tables
-and both weight stores come from commit 156cc9e, whose files of these units are those of commit
-758dfac apart from the tag bit of three package records that they do not use (synthesis note,
-"Results").
+The latest runs are on the netlists of ``make synth`` on commit e09af04, all 15 units and the glue of
+``gfh_top`` (synthesis note, "Results"), with the RTL of that commit around them. A unit whose
+netlist did not run a top-level test on that commit is listed with its last build under "Top-level
+tests".
 
 .. list-table::
    :header-rows: 1
@@ -55,37 +54,38 @@ and both weight stores come from commit 156cc9e, whose files of these units are 
      - RTL of the other units
      - Result
    * - ``dl_basic`` and ``ul_basic``
-     - ``gfh_dl_beamformer``, ``gfh_ul_combiner``
-     - 758dfac
+     - ``gfh_csr``
+     - e09af04
      - both pass
    * - ``dl_basic`` and ``ul_basic``
-     - ``gfh_tx_sched``, ``gfh_egress``, ``gfh_ul_capture``
-     - 758dfac
+     - ``gfh_tx_sched``, ``gfh_ul_capture``
+     - e09af04
+     - both pass
+   * - ``dl_basic`` and ``ul_basic``
+     - ``gfh_sect_table``, ``gfh_sect_table_dl``
+     - e09af04
      - both pass
    * - X check
      - glue and all 15 unit runs
      - none
-     - passes
-
-The default build of nine units was not run on this commit. It last passed both tests on the RTL of
-commit f0e1d72, and the earlier runs are listed in "Earlier runs".
+     - not run on this commit ("Not run")
 
 Top-level tests
 ---------------
 
 ``make gate`` builds the RTL top with the units of ``GATE_UNITS`` as netlists and the others as RTL.
-By default these are nine units, 400,821 cells or 40 % of the 1,011,237 cells of the synthesis
+By default these are nine units, 401,179 cells or 40 % of the 1,011,834 cells of the synthesis
 table:
 
 - ``gfh_time_base`` (6,231 cells)
-- ``gfh_csr`` (53,573 cells)
+- ``gfh_csr`` (53,205 cells)
 - ``gfh_ingress`` (24,515 cells)
 - ``gfh_bfp_decomp`` (12,833 cells)
 - ``gfh_dl_beamformer`` (112,532 cells)
 - ``gfh_ul_combiner`` (114,977 cells)
 - ``gfh_playout`` (22,302 cells)
 - ``gfh_egress`` (25,384 cells)
-- ``gfh_tx_sched`` (28,474 cells)
+- ``gfh_tx_sched`` (29,200 cells)
 
 They carry the downlink from the MAC through the decompressor, and from the play-out scheduler through
 the beamformer to the radio, and the uplink from the radio through the combiner and from the transmit
@@ -111,43 +111,12 @@ Verilator call only write the makefiles, rewrites the rule with grouped targets 
 itself. ``JOBS`` sets how many blocks are verilated and compiled at once, and each Verilator run
 takes about 3 GB.
 
-The two builds on commit 758dfac ran through the ``gate-test`` target of ``syn/gate.mk``, each in
-its own folder, for example ``make -f syn/gate.mk JOBS=2 GATE_DIR=build/gate_bf
-GATE_UNITS="gfh_dl_beamformer gfh_ul_combiner" gate-test``. Both tests ran on the seeds of
-``dv/tb/tests.list`` (11 and 31) and simulated 189 us and 257 us.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Netlists
-     - ``dl_basic``
-     - ``ul_basic``
-     - Build time
-     - Peak memory of the build
-   * - ``gfh_dl_beamformer``, ``gfh_ul_combiner``
-     - passes (146.0 s)
-     - passes (157.0 s)
-     - 15 min 46 s on two jobs
-     - 2.9 GB
-   * - ``gfh_tx_sched``, ``gfh_egress``, ``gfh_ul_capture``
-     - passes (31.3 s)
-     - passes (47.6 s)
-     - 12 min 31 s on one job
-     - 2.3 GB
-
-Test times are processor time. Build times are wall time on a machine shared with two detailed routes
-and other builds, and peak memory is that of the largest single process of the block builds. In
-``ul_basic`` the transmit scheduler and egress netlists sent 6 frames to the MAC model. No fault was
-found.
-
-Earlier runs
-------------
-
-With the nine default units as netlists, both tests passed on the RTL of commit f0e1d72 (157.0 s and
-204.2 s of processor time, a build of 30 min 51 s on one job), and before that on commits 4dc6cfd,
-55fd50c and, with seven units, 5ef33b0. The beamformer and combiner alone passed on commit 55fd50c,
-the first gate-level runs of the Booth multiplier of ``gfh_cmac``. The six units outside the default
-list passed both tests in four builds of one unit or pair each.
+Each build ran through the ``gate-test`` target of ``syn/gate.mk`` in its own folder, for example
+``make -f syn/gate.mk JOBS=2 GATE_DIR=build/gate_csr GATE_UNITS=gfh_csr gate-test``. Both tests ran
+on the seeds of ``dv/tb/tests.list`` (11 and 31) and simulated 189 us and 257 us. The table gives
+the latest build of every unit. The units of a build on an older commit have the same cells and
+slacks on commit e09af04, apart from the CSR block, transmit scheduler and UL capture, which ran again
+on commit e09af04.
 
 .. list-table::
    :header-rows: 1
@@ -158,12 +127,36 @@ list passed both tests in four builds of one unit or pair each.
      - ``ul_basic``
      - Build time
      - Peak memory of the build
+   * - ``gfh_csr``
+     - e09af04
+     - passes (8.2 s)
+     - passes (10.7 s)
+     - 2 min 13 s on two jobs
+     - 1.0 GB
+   * - ``gfh_tx_sched``, ``gfh_ul_capture``
+     - e09af04
+     - passes (15.3 s)
+     - passes (21.6 s)
+     - 4 min 0 s on two jobs
+     - 2.2 GB
    * - ``gfh_sect_table``, ``gfh_sect_table_dl``
-     - 156cc9e
-     - passes (62.4 s)
-     - passes (77.6 s)
-     - 13 min 50 s
+     - e09af04
+     - passes (20.0 s)
+     - passes (28.2 s)
+     - 5 min 16 s on two jobs
      - 2.8 GB
+   * - ``gfh_dl_beamformer``, ``gfh_ul_combiner``
+     - 758dfac
+     - passes (146.0 s)
+     - passes (157.0 s)
+     - 15 min 46 s on two jobs
+     - 2.9 GB
+   * - ``gfh_tx_sched``, ``gfh_egress``, ``gfh_ul_capture``
+     - 758dfac
+     - passes (31.3 s)
+     - passes (47.6 s)
+     - 12 min 31 s on one job
+     - 2.3 GB
    * - ``gfh_weight_store``, ``gfh_weight_store_ul``
      - 156cc9e
      - passes (26.8 s)
@@ -176,18 +169,21 @@ list passed both tests in four builds of one unit or pair each.
      - passes (60.9 s)
      - 22 min 27 s
      - 7.5 GB
-   * - ``gfh_ul_capture``
-     - e1efc61
-     - passes (18.6 s)
-     - passes (27.0 s)
-     - 7 min 35 s
-     - 2.1 GB
+   * - the nine default units
+     - f0e1d72
+     - passes (157.0 s)
+     - passes (204.2 s)
+     - 30 min 51 s on one job
+     - not recorded
 
-The jitter buffer build needed 7.5 GB in one process, far more than the other blocks, so it should
-not run beside another large build. Both tests write random weights and commit them before the first
-slot, so the weight store netlists took APB writes, a commit and the reads of the beamformer and
-combiner. The units of these four builds have the RTL of commit 758dfac, apart from the package bit
-above, while the RTL around them was that of the commit given.
+Test times are processor time. Build times are wall time of the block builds on a machine shared
+with two detailed routes and other builds, and peak memory is that of the largest single process of
+the block builds. In ``ul_basic`` the transmit scheduler and egress sent 6 frames to the MAC model. The
+time base, ingress, decompressor and play-out last ran as netlists in the default build of commit
+f0e1d72. The jitter buffer build needed 7.5 GB in one process, far more than the other blocks, so it
+should not run beside another large build. Both tests write random weights and commit them before the
+first slot, so the weight store netlists took APB writes, a commit and the reads of the beamformer and
+combiner. No fault was found in any of these builds.
 
 Whole netlist in Verilator
 --------------------------
@@ -258,23 +254,18 @@ edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
    * - ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``
      - known
 
-The check passes on the netlists of commit 758dfac (table above), and every control output is known
-after reset. The Icarus build took 3 min 35 s with a peak of 10.9 GB, and the run took 3 min 18 s
-with 3.7 GB, so about 11 GB must be free for the build. It also passed on the netlists of the RTL of
-commits f0e1d72 and 4dc6cfd.
+The check last passed on the netlists of commit 758dfac, and before that on those of commits f0e1d72
+and 4dc6cfd. The Icarus build took 3 min 35 s with a peak of 10.9 GB, and the run took 3 min 18 s
+with 3.7 GB, so about 11 GB must be free for the build.
 
 Not run
 -------
 
 - The whole netlist in Verilator (above). Icarus runs it at about one core cycle per second (282 core
   cycles in 4 min 51 s from X), so a top-level test there would take more than a day.
-- No build had all 15 unit netlists under the testbench at once. On commit 758dfac five units ran as
-  netlists in two builds. The other ten last ran as netlists on commits f0e1d72 and 156cc9e ("Earlier
-  runs"), and the CSR block netlist of commit 758dfac, whose RTL changed after commit f0e1d72, has not
-  run in a top-level test.
-- The section tables, the CSR block, the UL capture and the transmit scheduler changed after commit
-  758dfac (commits c07a2b9, 92df76b and 64c6551), and none of their new netlists has run at gate
-  level, nor has the X check.
+- No build had all 15 unit netlists under the testbench at once. On commit e09af04 five units ran as
+  netlists in three builds, and the other ten last ran on the commits given under "Top-level tests".
+- The X check has not run on the netlists of commit e09af04.
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
 - No timing was simulated. The netlists have no delays, and no SDF was annotated.
 - The X check covers the start from power-up only, with both resets together.
