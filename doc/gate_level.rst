@@ -68,7 +68,7 @@ tests".
    * - X check
      - glue and all 15 unit runs
      - none
-     - not run on this commit ("Not run")
+     - passes
 
 Top-level tests
 ---------------
@@ -254,9 +254,11 @@ edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
    * - ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``
      - known
 
-The check last passed on the netlists of commit 758dfac, and before that on those of commits f0e1d72
-and 4dc6cfd. The Icarus build took 3 min 35 s with a peak of 10.9 GB, and the run took 3 min 18 s
-with 3.7 GB, so about 11 GB must be free for the build.
+``make -f syn/gate.mk gate-xcheck`` passes on the netlists of commit e09af04, the 15 unit runs of the
+synthesis table and the glue of ``make sta-top`` on the same commit, and every control output is known
+after reset. The Icarus build took 2 min 43 s with a peak of 10.9 GB, and the run took 1 min 52 s with
+3.8 GB, so about 11 GB must be free for the build. The check passed before on the netlists of commits
+758dfac, f0e1d72 and 4dc6cfd.
 
 Not run
 -------
@@ -265,7 +267,6 @@ Not run
   cycles in 4 min 51 s from X), so a top-level test there would take more than a day.
 - No build had all 15 unit netlists under the testbench at once. On commit e09af04 five units ran as
   netlists in three builds, and the other ten last ran on the commits given under "Top-level tests".
-- The X check has not run on the netlists of commit e09af04.
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
 - No timing was simulated. The netlists have no delays, and no SDF was annotated.
 - The X check covers the start from power-up only, with both resets together.
