@@ -311,6 +311,13 @@ included, before the fan-out buffers.
 On commit e09af04 the 15 runs add up to 1,011,834 cells and 768 macros, one run for every unit
 instance of the top level.
 
+Both section tables changed after commit e09af04 (commits b96ad79 and ef718c6, which register the
+list valid, the record counts and the window compares of the arrival checks). On commit 5a15c3e the
+UL table has 127,563 cells, 483.0 ps of setup slack and 10.4 ps of hold slack, with its worst path
+from ``i_cons_slot`` into ``list1_valid_r``, and the DL table has 108,907 cells, 485.8 ps and 10.4 ps,
+with its worst path from ``i_cons_slot`` into ``next_old_r``. These two runs are not in the table
+above, and ``make sta-top`` and the X check have not run on their netlists.
+
 The beamformer and combiner build each multiply of ``gfh_cmac`` from radix-4 Booth partial products
 and a carry-save tree. Their worst paths are the stage-2 add of sum and carry into ``prod_r``. Stage 1,
 from the operand registers through the partial products and the compressor tree to
