@@ -65,6 +65,10 @@ tests".
      - ``gfh_sect_table``, ``gfh_sect_table_dl``
      - e09af04
      - both pass
+   * - ``dl_basic`` and ``ul_basic``
+     - ``gfh_sect_table``, ``gfh_sect_table_dl``
+     - 5a15c3e
+     - both pass
    * - X check
      - glue and all 15 unit runs
      - none
@@ -267,6 +271,7 @@ Not run
   cycles in 4 min 51 s from X), so a top-level test there would take more than a day.
 - No build had all 15 unit netlists under the testbench at once. On commit e09af04 five units ran as
   netlists in three builds, and the other ten last ran on the commits given under "Top-level tests".
+- The X check has not run with the section table netlists of commit 5a15c3e.
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
 - No timing was simulated. The netlists have no delays, and no SDF was annotated.
 - The X check covers the start from power-up only, with both resets together.
