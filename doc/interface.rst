@@ -552,8 +552,9 @@ clear beforehand:
   for a change of its carrier.
 
 A testbench can therefore fix T for a target section, whatever the target's outcome, by sending three
-sections of its stream back to back: a 14-symbol section of 200 PRBs or more that is accepted, which
-keeps the stream busy for more than 200 cycles, a one-symbol section that overlaps it, and the target.
+sections of its stream back to back: a section of 200 PRBs or more that is accepted, a one-symbol
+section that overlaps it, and the target. The overlap and the target then wait in the queue while
+the first is checked and written.
 The target leaves its queue 3 cycles before ``o_irq`` rises for the overlap. When the accepted section
 is the first in its layer-symbols for that slot, the cycles it takes depend only on its symbols and
 PRBs, so rounds that send the same frames at the same times relative to both clocks give the same T.

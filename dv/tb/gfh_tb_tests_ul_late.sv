@@ -146,6 +146,10 @@ module gfh_tb_tests_ul_late;
                         section_id, result, expected));
   endtask
 
+  // A 14-symbol busy section from symbol 0, with the overlap in symbol 13, in place of the
+  // one-symbol pair of m + 1
+  bit long_busy = 1'b0;
+
   // ONE ROUND
   // Symbol m = (s + 1, k) with k at least 1. Every layer has an early section of m. On the
   // target's layer a later section, the busy section, a section that overlaps it, all three of
@@ -201,10 +205,17 @@ module gfh_tb_tests_ul_late;
     tb_top.u_tests_pop_race.wait_quiet();
     tb_top.u_mac.wait_rx_idle();
     tb_top.u_tests_pop_race.arm_rise(what);
-    busy = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, BUSY_ID, 0, BUSY_PRBS,
-                                     beams[layer]);
-    overlap = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, OVERLAP_ID, 0, 1,
-                                        beams[layer]);
+    if (long_busy) begin
+      busy = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, 0, 14, BUSY_ID, 0, BUSY_PRBS,
+                                       beams[layer]);
+      overlap = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, 13, 1, OVERLAP_ID, 0, 1,
+                                          beams[layer]);
+    end else begin
+      busy = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, BUSY_ID, 0, BUSY_PRBS,
+                                       beams[layer]);
+      overlap = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, OVERLAP_ID, 0, 1,
+                                          beams[layer]);
+    end
     target = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k, 1, TARGET_ID, TARGET_FIRST,
                                        TARGET_PRBS, beams[layer], 0, -1, 0);
     later = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, LATER_ID, LATER_FIRST,
@@ -279,7 +290,8 @@ module gfh_tb_tests_ul_late;
     for (int d = 0; d <= 1; d++) begin
       if (d == 0 && land > 0) expected = 0;
       else if (d == 0)
-        expected = LAYERS + (reject ? 0 : (TARGET_PRBS + per_packet - 1) / per_packet);
+        expected = LAYERS + (reject ? 0 : (TARGET_PRBS + per_packet - 1) / per_packet) +
+            (long_busy ? (BUSY_PRBS + per_packet - 1) / per_packet : 0);
       else
         expected = (BUSY_PRBS + per_packet - 1) / per_packet +
             (LATER_PRBS + per_packet - 1) / per_packet;
@@ -349,6 +361,21 @@ module gfh_tb_tests_ul_late;
     late_round(x + 1, 1, 0, 0, N_AFTER, take_rel);
     late_round(x + 4, 6, 3, 0, take_rel + EARLY_BY, take_rel);
     finish("sections entering the table after their capture");
+  endtask
+
+  // As ul_late_step_past, with a 14-symbol busy section accepted just before the step, which must
+  // still make its packets of the symbols captured after the step
+  task automatic ul_late_long_section();
+    int x;
+    int take_rel;
+    /*verilator no_inline_task*/
+    watchdog_cycles = 2_600_000;
+    x = 2200;
+    long_busy = 1'b1;
+    setup(x);
+    late_round(x + 1, 1, 2, PAST_LAND, N_AFTER, take_rel);
+    late_round(x + 4, 3, 1, -2, N_AFTER, take_rel);
+    finish("a 14-symbol section accepted before a forward step");
   endtask
 
 endmodule

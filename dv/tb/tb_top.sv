@@ -386,6 +386,7 @@ module tb_top;
       "ul_step_double_hold": u_tests_ul_step_overlap.ul_step_double_hold();
       "ul_late_after_strobe": u_tests_ul_late.ul_late_after_strobe();
       "ul_late_step_past": u_tests_ul_late.ul_late_step_past();
+      "ul_late_long_section": u_tests_ul_late.ul_late_long_section();
       "sect_queue_full_lanes": u_tests_sect_timing.sect_queue_full_lanes();
       "dl_head_pop_race": u_tests_sect_timing.dl_head_pop_race();
       "car_slot_edge": u_tests_sect_timing.car_slot_edge();

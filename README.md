@@ -210,20 +210,13 @@ of every unit (see the known issues).
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
   frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
   fill it.
-- A 14-symbol UL section accepted about 15 cycles before a forward step that passes its first
-  symbol makes only some, or none, of its packets of the symbols captured after the step, while
-  the C model sends it in full. The interface specification does not say whether such a section
-  makes packets of its later symbols. The late-rule tests found it with such a section queued
-  ahead of their target, and now queue a one-symbol section of the next symbol instead, so no
-  test checks the case.
-- Data corruption in the UL capture, found by reading the RTL and not yet reached by a test. The UL
-  section table does not apply the late rule of the interface specification ("Time step against a
-  queued UL section"), because its symbol input is tied to zero at the top level. A UL section that
-  enters the table after the capture of its symbol has started, which only a forward time step
-  brings about, is sent in full if it enters before its layer's list is read, and its PRBs that were
-  looked up before it entered are combined with the weight row last held. A section that enters
-  after the list read is neither sent nor counted. The fix is to drive that input from the capture's
-  ended symbol.
+- `test:ul_late_long_section` a 14-symbol UL section of 200 PRBs accepted about 15 cycles before
+  a forward step that passes its first symbol makes only some, or none, of its packets of the
+  symbols captured after the step, and with a step that ends its symbol by a strobe 2 cycles later
+  the other sections of that stream lose their packets of the next symbol too, while the C model
+  sends them in full. The interface specification does not say whether a section accepted in that
+  way makes packets of its later symbols, and a lost packet of another section is data loss, so
+  this holds the release. The other late-rule tests queue a one-symbol section instead.
 - `probe_reset_mix` passes at its list seed 120 but stops at seeds 4120, 5120, 7120, 8120, 9120 and
   10120 of a sweep over 120 and 1120 to 12120, on the UL combiner's assertion that its input beats
   pair ("first beat without its second beat"). The test as it was before its MAC-reset burst was
