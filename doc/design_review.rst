@@ -393,3 +393,20 @@ shows that the behaviour holds.
      - The chains are locked in a 2 × 2 grid (``syn/chain_grid.tcl``) and the core is sized from the
        chain's abstract view.
      - ``make pnr``
+   * - The UL section table's late test took its symbol from an input tied to 0, so a UL section
+       that a forward time step left in its record queue past the end of its first symbol could
+       still be written while capture read that symbol. Its PRBs looked up before the write were
+       combined with the weight row last held, or it was neither sent nor counted.
+     - high
+     - The capture drives the symbol input with the symbol after the last ended one, and the
+       table rejects such a section as ``UL_REJ_LATE``, as the specification's "Time step against
+       a queued UL section" requires.
+     - ``ul_late_after_strobe``, ``ul_late_step_past``, ``ul_section_after_capture``
+   * - A 14-symbol UL section accepted just before a forward step that passes its first symbol
+       makes only some or none of its packets of the symbols captured after the step, and other
+       sections of its stream can lose their packets of the next symbol.
+     - high
+     - None yet. The specification does not say what such a section makes, and the loss of other
+       sections' packets needs a change of the capture's hold of the UL lists. Listed as a known
+       issue, and it holds the release.
+     - ``ul_late_long_section`` (fails, listed)

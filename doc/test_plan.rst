@@ -586,6 +586,13 @@ Tests
        first round found, and the target is accepted but makes no packet and is not counted. The
        sections of m + 1 leave as exact packets.
      - interface specification "Time step against a queued UL section" (late test)
+   * - ``ul_late_long_section``
+     - The first round of ``ul_late_step_past`` and one with "now" in N 2 cycles before the end of
+       m, with the section over PRBs 0 to 199 taking all 14 symbols of the slot and its overlap in
+       symbol 13. That section is accepted about 15 cycles before N and must still make its
+       packets of every symbol captured after the step, as the C model does. It fails and is a
+       listed known issue.
+     - interface specification "Time step against a queued UL section", "Time steps"
    * - ``ul_step_double_hold``
      - Carrier 0 at 64 PRBs, 4 layers and 9 bits. Symbol (x, 13) has 64 one-PRB sections per layer.
        A forward step lands in symbol 1 of slot y with N1 40 cycles after the symbol's first beat,
@@ -1646,20 +1653,16 @@ figure of ``full_load`` cannot reach its bound of 23,000 bytes. The burst check 
 
 The release rules that lie outside the tests are not all met:
 
-- ``make synth`` meets setup in every unit. The netlists are of commit 758dfac for ten units, of
-  commit 156cc9e for the jitter buffer and both weight stores, and of the later RTL for both section
-  tables and the UL capture. The CSR block and the transmit scheduler have changed since their last
-  synthesis (see the synthesis note).
-- ``make pnr`` passes on the current RTL for the time base, the decompressor, the play-out, the DL
-  section lane and the parts ``gfh_bf_chain``, ``gfh_comb_chain`` and ``gfh_bfp_comp``. The glue runs
-  of the beamformer and combiner failed their first attempt on slew alone. The ingress, the egress,
-  the transmit scheduler, the CSR block, the jitter buffer, the weight stores, the UL section lane
-  and the glue runs of both section tables and the UL capture have no passing layout of their
-  current RTL, and the top level is not laid out (see the layout note).
+- ``make synth`` meets setup in every unit on commit e09af04, and both section tables also on
+  commit 5a15c3e (see the synthesis note).
+- ``make pnr`` passes on the current RTL for every unit but the jitter buffer and both weight
+  stores, which have not been laid out, and the glue runs of both section tables and the UL
+  capture. The UL section table glue misses setup at its list outputs, and the top level is not
+  laid out (see the layout note).
 - ``make gate`` has passed ``dl_basic`` and ``ul_basic`` with each of the 15 unit netlists in some
-  build, and the X check of the whole netlist on commit 758dfac. The section tables, the CSR block,
-  the UL capture and the transmit scheduler have changed since their netlists were simulated (see
-  the gate-level note).
+  build on RTL that has not changed since, and the X check of the whole netlist on commit e09af04.
+  The section tables changed after that commit, and their netlists of commit 5a15c3e have passed
+  both tests but not the X check (see the gate-level note).
 
 CI run time
 -----------

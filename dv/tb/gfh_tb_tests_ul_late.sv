@@ -15,6 +15,7 @@ module gfh_tb_tests_ul_late;
   localparam int PLAY_GUARD = 500;  // N at least this long before the next play-out start
   localparam int LOCK_LEAD = 92160;
   localparam int SENT_WAIT = 6000;
+  localparam int RISE_WAIT = 8000;  // longest wait for o_irq after the frames
 
   // Sections of one round, all of slot s + 1. The busy section and the one that overlaps it are
   // in symbol m + 1 over PRBs 0 to 199, so the other sections keep to PRBs 200 and up.
@@ -204,7 +205,7 @@ module gfh_tb_tests_ul_late;
     tb_top.u_tests_capture_step.wait_after(tadd(air_of(s * 14 + k + 2), MARGIN));
     tb_top.u_tests_pop_race.wait_quiet();
     tb_top.u_mac.wait_rx_idle();
-    tb_top.u_tests_pop_race.arm_rise(what);
+    tb_top.u_irq_rise.arm(what);
     if (long_busy) begin
       busy = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, 0, 14, BUSY_ID, 0, BUSY_PRBS,
                                        beams[layer]);
@@ -240,13 +241,13 @@ module gfh_tb_tests_ul_late;
         tb_top.u_mac.send(busy);
         tb_top.u_mac.send(overlap);
         tb_top.u_mac.send(target);
-        tb_top.u_tests_pop_race.wait_rise(push_cyc, what);
-        take_cyc = tb_top.u_tests_pop_race.rise_cyc - 3;
+        tb_top.u_irq_rise.wait_rise(push_cyc, RISE_WAIT, what);
+        take_cyc = tb_top.u_irq_rise.rise_cyc - 3;
         begin
           int excess[5];
           foreach (excess[i]) tb_top.u_tests_race.excess(C_UL_REJ_SLOT + i, excess[i]);
           tb_info($sformatf("%s: o_irq rose %0d cycles after the first frame, UL rejects over the model %0d %0d %0d %0d %0d",
-                            what, tb_top.u_tests_pop_race.rise_cyc - push_cyc, excess[0], excess[1],
+                            what, tb_top.u_irq_rise.rise_cyc - push_cyc, excess[0], excess[1],
                             excess[2], excess[3], excess[4]));
         end
         if (target.last_cyc + ARRIVAL_GUARD > (n_cyc < take_cyc ? n_cyc : take_cyc))

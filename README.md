@@ -102,12 +102,11 @@ the Debian packages it needs and runs the test command.
 | Egress sequence IDs through cuts and resets | proof at small sizes | proved by k-induction (k = 12) | `make formal` |
 | Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,645 of 3,652) and 99.4% of branches (1,418 of 1,426) after 33 listed exclusions, every cover point hit but 1 excluded with its reason | `make coverage` |
 | Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
-| Setup at the slow corner, 15 unit instances (1,011,237 cells on commit 758dfac) before placement | no negative slack | every unit meets setup, the beamformer with 510.1 ps and the combiner with 608.3 ps to spare, the section tables and UL capture also on their later RTL | `make synth` |
-| Paths between units, unit netlists of commit f0e1d72 | no negative setup slack at the slow corner or hold slack at the fast corner | every crossing meets both, the closest by 221.1 ps (uplink section table into the transmit scheduler) and 9.8 ps (beamformer into the play-out FIFO) | `make sta-top` |
-| Top-level tests on netlists, nine units (time base, CSR, ingress, decompressor, beamformer, combiner, play-out, transmit scheduler, egress), RTL of commit f0e1d72 | one top-level test passes | `dl_basic` and `ul_basic` pass | `make gate` |
-| Top-level tests on netlists of commit 758dfac, the beamformer and combiner in one build and the transmit scheduler, egress and UL capture in another | one top-level test passes | `dl_basic` and `ul_basic` pass in both builds | `make gate` (`gate-test` with `GATE_UNITS`) |
-| Top-level tests on the netlists of the other six units, one unit or pair per build, commits 156cc9e and e1efc61 (UL capture) | one top-level test passes | `dl_basic` and `ul_basic` pass in all four builds | `make gate` (`gate-test` with `GATE_UNITS`) |
-| X check of the whole netlist in Icarus, RTL of commit 758dfac | every control output known after a reset from X | passes | `make gate` |
+| Setup at the slow corner, 15 unit instances (1,011,834 cells on commit e09af04) before placement | no negative slack | every unit meets setup, the closest the transmit scheduler with 253.3 ps and the CSR block with 260.3 ps to spare, the section tables also on commit 5a15c3e (483.0 and 485.8 ps) | `make synth` |
+| Paths between units, unit netlists of commit e09af04 | no negative setup slack at the slow corner or hold slack at the fast corner | every crossing meets both, the closest by 149.4 ps (uplink section table into the transmit scheduler) and 9.4 ps of hold | `make sta-top` |
+| Top-level tests on netlists of commit e09af04 (CSR; transmit scheduler with UL capture; both section tables, also on commit 5a15c3e), one build each, the other units as RTL | one top-level test passes | `dl_basic` and `ul_basic` pass in every build | `make gate` (`gate-test` with `GATE_UNITS`) |
+| Top-level tests on netlists of the other units (time base, ingress, decompressor, play-out, egress and jitter buffer, weight stores, beamformer, combiner), on earlier commits whose RTL of these units is unchanged ("Gate-level simulation") | one top-level test passes | `dl_basic` and `ul_basic` pass | `make gate` (`gate-test` with `GATE_UNITS`) |
+| X check of the whole netlist in Icarus, netlists of commit e09af04 | every control output known after a reset from X | passes | `make gate` (`gate-xcheck`) |
 
 `make test` starts the full-load run first and runs the other tests beside it, and prints one line per
 target with its figure and verdict. The MAC model spaces frames as a 25GbE line does, with 24 bytes of
@@ -135,32 +134,27 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_ingress` | full | whole | passes |
 | `gfh_tx_sched` | full | whole | passes |
 | `gfh_egress` | full | whole | passes |
-| `gfh_csr` | reduced | whole | no layout |
+| `gfh_csr` | reduced | whole | passes |
 | `gfh_dl_jb` | reduced | whole | no layout |
 | `gfh_weight_store` | reduced | whole | no layout |
 | `gfh_weight_store_ul` | reduced | whole | no layout |
 | `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | passes |
 | `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | passes |
-| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue not laid out |
-| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane failed the supply check, then ran out of memory in detailed routing, glue not run |
-| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue has no layout |
+| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue in layout when this was written |
+| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane passes, glue misses setup by about 650 ps at `o_list_sect` (first attempt) |
+| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue stopped in clock-tree synthesis (first attempt), second attempt in layout when this was written |
 
 ## Release status
 
-Release 1.0 is not declared, because layout is not complete. These runs have not passed on the
-current RTL:
+Release 1.0 is not declared. These runs have not passed on the current RTL:
 
-- the CSR, the jitter buffer and both weight stores,
-- the UL section lane, both section-table glue runs and the UL capture glue.
+- the jitter buffer and both weight stores, which have not been laid out,
+- the UL section table glue, which misses setup at its list outputs, and the DL section table glue,
+- the UL capture glue.
 
-The chain parts and glue runs of the beamformer and combiner pass layout on commit 05b65b8, whose
-RTL of both units is the same as on commit e740ace, so both units pass. The ingress, transmit
-scheduler and egress pass on commit e740ace.
-
-A release also has no known data corruption, and the UL capture has one (see the known issues).
-
-The top level is not laid out. `make sta-top` and `make gate` have not been run on the current netlists
-of every unit (see the known issues).
+Every other unit passes layout on RTL that has not changed since its run ("Layout", section
+"Results"). A release also has no known data loss, and `ul_late_long_section` shows one after a
+forward time step (see the known issues). The top level is not laid out.
 
 ## Known issues
 
@@ -178,17 +172,17 @@ of every unit (see the known issues).
   now count from the registered push and take, read the full test from registered flags and
   register their window compares a stage ahead of the decision, so the push decision ends at flops.
   The trial has not been repeated on that RTL, and the DL glue run has not been laid out.
-- The UL section lane failed the supply check (VSS open), because two macro columns left a column
-  of cell rows 1.9 µm wide that no VSS stripe reached. Its rows now keep 3 µm from the macros. Its
-  second run, on commit e740ace, was stopped by the machine running out of memory in detailed
-  routing (12.4 GB, beside other runs), so it has no routed figures. The UL glue run has not run. The list memory of a UL
-  lane drives a lane output in the cycle it is read, which the glue run must still time.
-- `make sta-top` has not been run on the netlists of commit 758dfac or later, so the paths between
-  units are timed on older netlists of the beamformer, combiner, UL capture, transmit scheduler,
-  egress, CSR and section tables.
-- The netlists of the section tables, the CSR block, the UL capture and the transmit scheduler have
-  not run a gate-level test on their RTL after commit 758dfac, and the CSR block and transmit
-  scheduler were not synthesized again after their last change.
+- The UL section table glue run (first attempt, commit 5a15c3e) missed setup by 647 ps at
+  `o_list_sect` in the timing repair of global routing, with 109 failing endpoints, and was stopped
+  there. The list memory of a UL lane drives the lane's list output in the cycle it is read, and
+  the glue's list mux takes it to the port in the same cycle. Registering the list output changes
+  the list latency that the capture and the transmit scheduler assume, so it is left for RTL work.
+- The UL capture glue run stopped in clock-tree synthesis on its first attempt (see "Layout",
+  "Misses"). Its second attempt, with 6 µm halos, was still in global routing with overflow after 27
+  of its 30 extra iterations when this was written.
+- `make sta-top` and the X check have not run on the section-table netlists of commit 5a15c3e,
+  whose arrival checks changed after commit e09af04. Both tables meet setup in `make synth` on that
+  commit and pass `dl_basic` and `ul_basic` as netlists.
 - The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
   whole netlist did not build here. Verilator's hierarchical build passed 8.7 GB in its first step,
   and a flat build stopped in module inlining at 9.9 GB ("Gate-level simulation").
