@@ -1073,7 +1073,7 @@ These tests were added for points that the other tests did not reach.
        padded to 60 bytes. All three symbols are exact and nothing is dropped or missing.
 
 The figures below come from ``make coverage`` in the run of ``.ci/run`` on a clean clone of commit
-09a1bac, over 110 runs (the tests of ``tests.list`` that are not listed as known issues, and the 5
+8c87134, over 121 runs (the tests of ``tests.list`` that are not listed as known issues, and the 5
 unit testbenches). The ``?:`` arms are not held to the target. The two branches of the play-out that no test
 reaches are the saturation arms of the counters behind the rebase-length and section-write
 assertions, which are not synthesized and have no exclusion.
@@ -1115,9 +1115,9 @@ assertions, which are not synthesized and have no exclusion.
      - 173 of 175, 98.9%
      - 38 of 40
    * - ``sect``
-     - 397 of 397, 100%
-     - 134 of 134, 100%
-     - 30 of 30
+     - 457 of 457, 100%
+     - 151 of 151, 100%
+     - 44 of 44
    * - ``time``
      - 79 of 79, 100%
      - 22 of 22, 100%
@@ -1127,17 +1127,17 @@ assertions, which are not synthesized and have no exclusion.
      - none
      - none
    * - ``txsched``
-     - 375 of 375, 100%
+     - 376 of 376, 100%
      - 112 of 112, 100%
      - 16 of 16
    * - ``ulcap``
-     - 306 of 306, 100%
-     - 111 of 111, 100%
+     - 339 of 339, 100%
+     - 119 of 119, 100%
      - 14 of 14
    * - total
-     - 3,645 of 3,652, 99.8%
-     - 1,418 of 1,426, 99.4%
-     - 249 of 254, 98.0%
+     - 3,738 of 3,745, 99.8%
+     - 1,443 of 1,451, 99.4%
+     - 263 of 268, 98.1%
 
 The 33 exclusions remove 36 points, each with its reason in ``dv/coverage_waivers.txt``:
 
