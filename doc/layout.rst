@@ -557,6 +557,36 @@ no slew or capacitance violation and no TNS, except where the verdict says other
      - 33 min to clock-tree synthesis
      - 2.1 GB
      - stopped in clock-tree synthesis
+   * - ``gfh_sect_table_glue``
+     - 5a15c3e
+     - –
+     - –
+     - –
+     - −647 before routing
+     - –
+     - 27 min to global routing
+     - 3.5 GB
+     - misses setup at ``o_list_sect``, stopped in global routing
+   * - ``gfh_ul_capture_glue`` (second run)
+     - 988593b
+     - –
+     - –
+     - –
+     - −356.9 after clock-tree synthesis
+     - –
+     - over 100 min, still in global routing
+     - –
+     - misses setup at the capture buffer's read data, not finished
+   * - ``gfh_sect_table_dl_glue``
+     - 5a15c3e
+     - –
+     - –
+     - –
+     - −510.8 in global routing
+     - –
+     - over 6 min of steps, still in global routing
+     - 1.9 GB
+     - misses setup at the lanes' list request and hold inputs, not finished
    * - ``gfh_bf_chain`` (part)
      - 05b65b8
      - 29,120
@@ -647,6 +677,25 @@ edge with 2 µm halos, and no free row lay within the reach of that step (500 si
 which takes no arguments from the flow's settings. The glue run now keeps the 6 µm halo of the
 whole units, which leaves rows between the edge and the macros.
 
+The second run of the UL capture glue, on commit 988593b, passed clock-tree synthesis with the
+6 µm halos and was globally routed with no overflow (66 minutes of global routing). Its setup slack
+after clock-tree synthesis was −356.9 ps, at 315 endpoints led by the read-data register of the
+capture buffer, whose 112 RAM macros spread over a core of 525 µm. The register takes the read
+mux of every macro in one cycle, so the fix is a pipeline stage in that mux in the RTL. The run had
+not finished when these figures were taken.
+
+On commit 5a15c3e the DL section table glue missed setup by 510.8 ps in the repair of global
+routing, at 135 endpoints on the list request (``i_ls_sym``) and hold inputs of the lanes. These
+come from the ports and fan out across the lane grid (842 µm wide) in one cycle. The UL table
+registers its list request per lane, and the DL table needs the same register in its glue.
+
+On commit 5a15c3e the UL section table glue missed setup at its 109 list outputs
+(``o_list_sect``). Clock-tree synthesis left it 804.6 ps short, and the repair of global routing
+brought it to 647.3 ps, where the run was stopped to free its slot. The list memory of a lane
+drives the lane's list output in the cycle that it is read, and the glue's list mux carries it to
+the port in the same cycle, so the fix is a register on that path in the RTL. That changes the list
+latency that the capture and the transmit scheduler are built for, and it has not been made.
+
 On commit ecf5184 the DL section table glue stopped in macro placement (MPL-0045), with eight lanes
 of 178.5 × 178.5 µm in a core of 800 × 800 µm. The glue runs now place the lanes in the floorplan
 (see "Settings").
@@ -668,8 +717,11 @@ What was run
   stopped by the machine's memory in detailed routing.
 - ``make pnr`` on commit 75657f7 for the UL section lane and ``gfh_bfp_comp``, two runs at a time
   on four cores each on an otherwise idle machine. Both pass.
-- No run of the UL section table glue, the UL capture glue, the CSR, the jitter buffer or the weight
-  stores has finished on the current RTL. The top level is not laid out. Gate-level simulation is
+- ``make pnr`` on commit c477e24 for the DL section lane and the UL capture glue, on commit 988593b
+  for the CSR block and the UL capture glue again, and on commit 5a15c3e for both section-table glue
+  runs, two runs at a time on four cores each beside tests and synthesis. The glue runs took the
+  abstract views of the lane and part runs above, whose RTL is unchanged.
+- No run of the jitter buffer or the weight stores has been made on the current RTL. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.
 
 Earlier runs that explain a setting are cited by commit in "Settings" and "Misses".

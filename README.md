@@ -140,9 +140,9 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_weight_store_ul` | reduced | whole | no layout |
 | `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | passes |
 | `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | passes |
-| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue in layout when this was written |
+| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
 | `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane passes, glue misses setup by about 650 ps at `o_list_sect` (first attempt) |
-| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue stopped in clock-tree synthesis (first attempt), second attempt in layout when this was written |
+| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue misses setup by 356.9 ps at the capture buffer read (second attempt) |
 
 ## Release status
 
@@ -171,15 +171,20 @@ forward time step (see the known issues). The top level is not laid out.
   inside the arrival checks (the push decision into the record count of a lane). The arrival checks
   now count from the registered push and take, read the full test from registered flags and
   register their window compares a stage ahead of the decision, so the push decision ends at flops.
-  The trial has not been repeated on that RTL, and the DL glue run has not been laid out.
+  The trial has not been repeated on that RTL. The DL glue run then missed setup elsewhere (below).
 - The UL section table glue run (first attempt, commit 5a15c3e) missed setup by 647 ps at
   `o_list_sect` in the timing repair of global routing, with 109 failing endpoints, and was stopped
   there. The list memory of a UL lane drives the lane's list output in the cycle it is read, and
   the glue's list mux takes it to the port in the same cycle. Registering the list output changes
   the list latency that the capture and the transmit scheduler assume, so it is left for RTL work.
-- The UL capture glue run stopped in clock-tree synthesis on its first attempt (see "Layout",
-  "Misses"). Its second attempt, with 6 µm halos, was still in global routing with overflow after 27
-  of its 30 extra iterations when this was written.
+- The UL capture glue run stopped in clock-tree synthesis on its first attempt. Its second
+  attempt, with 6 µm halos, was routed globally with no overflow but missed setup by 356.9 ps after
+  clock-tree synthesis at the capture buffer's read-data register, which takes the read mux of 112
+  RAM macros in one cycle (see "Layout", "Misses"). That needs a pipeline stage in the RTL.
+- The DL section table glue run (first attempt, commit 5a15c3e) missed setup by 510.8 ps in global
+  routing at the list request and hold inputs of its lanes, which fan out from the ports across the
+  lane grid in one cycle. The UL table registers its list request per lane, and the DL glue needs
+  the same.
 - `make sta-top` and the X check have not run on the section-table netlists of commit 5a15c3e,
   whose arrival checks changed after commit e09af04. Both tables meet setup in `make synth` on that
   commit and pass `dl_basic` and `ul_basic` as netlists.
