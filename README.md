@@ -160,7 +160,8 @@ forward time step (see the known issues). The top level is not laid out.
 
 - The 30-minute aim for CI on 8 cores is missed by half a minute. `.ci/run` took 30.5 minutes on
   8 cores on commit 2393c0b. The command has changed since and was timed whole only on a busy
-  machine (58.5 minutes at `JOBS=4` on commit 09a1bac), and on 2 cores it needs well over an hour,
+  machine (about 31 minutes at `JOBS=6` beside two layout runs on commit 8c87134), and on 2 cores
+  it needs well over an hour,
   because it takes at least half of its processor time (test plan, "CI run time").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
