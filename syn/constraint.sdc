@@ -1,6 +1,6 @@
 # CLOCKS
 # Times are in picoseconds, loads in femtofarads (ASAP7 Liberty units).
-set clk_period 1628
+set clk_period 1627.604
 set mac_period 2560
 
 create_clock -name core_clk -period $clk_period [get_ports i_clk]
