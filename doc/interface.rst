@@ -43,7 +43,8 @@ asserted together for at least 16 cycles of each clock.
   cycles, provided the previous MAC-domain reset ended at least 16 MAC cycles before this one began.
   After a shorter reset, or one that follows the previous too closely, a frame that starts in the first
   12 MAC cycles after the reset may be dropped whole.
-- A reset of the core domain alone clears all configuration, time, tables and buffers. The MAC side
+- A reset of the core domain alone clears all configuration, beam weights (every entry then reads as
+  never committed), time, tables and buffers. The MAC side
   drops every frame that starts while the core side is in reset, and may drop one that starts in the
   first 12 MAC cycles after the core reset ends, while the core side completes its reset handshake.
   A MAC TX frame in progress is ended at once with ``tlast`` and ``tuser`` = 1, so the MAC discards
@@ -283,7 +284,8 @@ PPS and time of day
 edge until 2 us after it. The block samples ``i_pps`` through a two-flop synchronizer and captures
 ``i_tod`` a fixed number of cycles after the synchronized edge. At the PPS edge the expected position
 is frame (seconds × 100) mod 256, cycle 0 of that frame, plus floor(ns × 384 / 625) cycles. The time
-base accounts for its own synchronizer latency, so "now" equals that position at the edge.
+base accounts for its own synchronizer latency, so "now" equals that position in the cycle that
+begins with the first core clock edge at which ``i_pps`` is sampled high.
 
 - ``i_pps`` must stay high and low for at least 2 core cycles each. A PPS is ignored when its
   nanoseconds are 10^9 or more, when it comes fewer than 14 cycles after the previous accepted one, or
@@ -752,8 +754,8 @@ Packets
 When the capture of carrier-symbol (c, n) starts, the accepted UL sections of every layer of c for n
 become packets, with the PRB count, layers, width, MTU and ``vlan_en`` that capture took for (c, n). A
 carrier-symbol that is not captured, for example because its carrier is disabled for the slot, makes
-no packets, and its sections are not counted. A section is sent as packets of at most k PRBs, where k
-depends on the MTU and the width:
+no packets, and its sections are not counted. A section of p PRBs is sent as ceil(p / k) packets of
+k PRBs each, the last holding the rest, where k depends on the MTU and the width:
 
 .. list-table:: PRBs per packet (k)
    :header-rows: 1
@@ -877,9 +879,11 @@ beam ID, two copies of the 8-antenna row and three state bits: select, dirty and
   of the boundary. If s ≠ t the commit is late and ``IRQ_STATUS.DL_LATE_COMMIT`` (or ``UL_LATE_COMMIT``)
   is set. A commit written at or after its target boundary, or whose target boundary was skipped by a
   time step, therefore applies at the next boundary with the late flag.
-- The DL boundary into slot s is the cycle in which play-out of symbol 0 of slot s starts. The UL
-  boundary is the cycle in which capture of symbol 0 of slot s starts. A commit whose APB write completes
-  in the cycle of a boundary, or later, is judged at the next boundary.
+- The DL boundary into slot s is 4 cycles before play-out of symbol 0 of slot s starts, which is the
+  cycle in which "now" reaches its play-out start unless play-out holds that start back. The UL
+  boundary is the cycle in which the first beat of the first captured radio RX packet of symbol 0 of
+  slot s is presented. A commit whose APB write completes in the cycle of a boundary, or later, is
+  judged at the next boundary.
 - While a commit is pending, weight writes and another commit of that direction end with ``PSLVERR``
   (reason ``COMMIT_PENDING``, ``IRQ_STATUS.COMMIT_ERR``). Weight reads are allowed.
 - A weight write waits for free cycles of the weight store, because play-out and capture reads come
