@@ -15,7 +15,7 @@ Software sees Gascoyne-FH through one APB4 slave on the core clock, with an 18-b
    * - 0x10000 to 0x1FFFF
      - UL beam weights
    * - 0x20000 to 0x200A4
-     - registers
+     - registers, and an address in it that holds no register is unmapped
    * - 0x20400 to 0x205FC
      - counters 0 to 127
    * - anything else
@@ -33,13 +33,14 @@ cycle in which ``PREADY`` is high, so an access that follows sees it.
 
    * - Access
      - Cycles
-   * - register or counter read, write of a word that is not checked or converted
+   * - register or counter read, write of a word that is not checked or converted, ``BEAM_COMMIT``
+       or ``UL_BEAM_COMMIT`` write
      - 3
    * - any access that ends with ``PSLVERR``
      - 3
    * - ``TIME_POS`` read
      - 7
-   * - window or rate word that is not a commit word
+   * - write of a window or rate word that is not a commit word
      - 9
    * - ``CAR_CFG``, ``SHAPER_BUCKET`` or ``ETH_SA_HI`` write
      - at most 26
@@ -526,7 +527,8 @@ Status and interrupts
 
 ``IRQ_STATUS`` bits are sticky. They are set by the events below and cleared by writing 1. An event in
 the same cycle as the clearing write leaves the bit set. ``IRQ_ENABLE`` has the same layout and resets
-to 0. ``o_irq`` is high one cycle after a bit is set in both registers.
+to 0. Bits 31:11 of both are ignored on write and read as 0. ``o_irq`` is high one cycle after a bit is
+set in both registers.
 
 .. list-table:: Interrupt bits
    :header-rows: 1
@@ -557,7 +559,7 @@ to 0. ``o_irq`` is high one cycle after a bit is set in both registers.
      - a DL symbol is not complete 5 us before its air time
    * - 7
      - ``ING_DROP``
-     - an ingress frame is dropped because the store is full or the MAC marked it bad
+     - an ingress frame is dropped and counted in ``ING_DROP`` or ``MAC_ERROR``
    * - 8
      - ``TX_DROP``
      - an event counted in ``TX_DROP_GRANT``, or a frame dropped by the window check at release
