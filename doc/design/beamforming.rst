@@ -205,9 +205,10 @@ slot s, a pending commit is applied when slot_sub(s, t) < 2,560. All dirty entri
 committed and clear dirty in that one cycle, and ``o_late_evt`` pulses in the next cycle if s ≠ t. A
 target passed by a late write or a time step therefore applies at the next boundary, late.
 
-The specification places the boundary in the cycle in which play-out of symbol 0 starts ("now"
-reaches air − playout) or capture of symbol 0 starts (the first beat of the packet on radio RX). The
-consumers raise ``i_boundary`` later than that, because the start has to be detected first:
+The specification places the DL boundary 4 cycles before play-out of symbol 0 starts, which is the
+cycle in which "now" reaches air − playout unless play-out holds that start back, and the UL boundary
+in the cycle in which the first beat of the first captured radio RX packet of symbol 0 is presented.
+The consumers raise ``i_boundary`` later than that, because the start has to be detected first:
 
 .. list-table::
    :header-rows: 1
@@ -235,8 +236,8 @@ Note the following about the boundary cycle:
 - The last weight read of the slot before is issued well before ``i_boundary`` in both directions,
   because a symbol's last PRB is fetched before its last beat.
 - If play-out holds the start of symbol 0 back (four symbols still at the radio port, or a rebase),
-  ``i_boundary`` comes later than five cycles after the start time, and commits completing in between
-  still apply at that boundary.
+  the boundary moves with it to 4 cycles before the actual start, and ``i_boundary`` still comes five
+  cycles after the boundary.
 - The CSR refuses weight writes and a second commit while a commit is pending. Assertions check this,
   so a flip never meets a shadow write in progress.
 
