@@ -610,8 +610,7 @@ its slot is the consumer's slot and play-out has started its first symbol or pas
 that enters the table is then always seen by play-out or by the count of passed-over symbols.
 
 The test uses the play-out state of cycle T − 2. Let S be the cycle in which the first symbol is
-started, which is 4 cycles after "now" reaches its play-out start, or later when it waits for the
-symbol before it (see "Play-out across a step"):
+started (see "Play-out"):
 
 - S ≤ T − 2: the section is rejected as ``DL_REJ_LATE``.
 - S ≥ T − 1: it is not rejected by this test.
@@ -665,8 +664,9 @@ played is decided at play-out time.
 Play-out
 ~~~~~~~~
 
-Play-out of symbol m starts when "now" reaches air(m) − playout. Carrier 0's packet comes first, then
-carrier 1's. For each PRB of the carrier and each layer l:
+Play-out of symbol m starts 4 cycles after "now" reaches air(m) − playout, or later while it waits
+for the symbols before it or for a new head after a time step (see "Play-out across a step").
+Carrier 0's packet comes first, then carrier 1's. For each PRB of the carrier and each layer l:
 
 .. list-table::
    :header-rows: 1
@@ -875,15 +875,18 @@ beam ID, two copies of the 8-antenna row and three state bits: select, dirty and
   committed. A written but uncommitted beam therefore plays zeros, never old or uninitialized weights.
 - ``BEAM_COMMIT`` (or ``UL_BEAM_COMMIT``) with target slot t makes the commit pending. At the consumer's
   boundary into slot s, a pending commit whose target t is s or lies up to 2,559 slots before s is
-  applied: every dirty entry selects its shadow row, becomes committed and clean, all in the one cycle
-  of the boundary. If s ≠ t the commit is late and ``IRQ_STATUS.DL_LATE_COMMIT`` (or ``UL_LATE_COMMIT``)
-  is set. A commit written at or after its target boundary, or whose target boundary was skipped by a
-  time step, therefore applies at the next boundary with the late flag.
-- The DL boundary into slot s is 4 cycles before play-out of symbol 0 of slot s starts, which is the
-  cycle in which "now" reaches its play-out start unless play-out holds that start back. The UL
-  boundary is the cycle in which the first beat of the first captured radio RX packet of symbol 0 of
-  slot s is presented. A commit whose APB write completes in the cycle of a boundary, or later, is
-  judged at the next boundary.
+  applied: every dirty entry selects its shadow row and becomes committed and clean. If s ≠ t the
+  commit is late and ``IRQ_STATUS.DL_LATE_COMMIT`` (or ``UL_LATE_COMMIT``) is set. A commit written
+  at or after its target boundary, or whose target boundary was skipped by a time step, therefore
+  applies at the next boundary with the late flag.
+- The DL boundary into slot s is 4 cycles before play-out of symbol 0 of slot s starts (see
+  "Play-out"). The UL boundary is the cycle in which the first beat of the first captured radio RX
+  packet of symbol 0 of slot s is presented. A commit whose APB write completes in the cycle of a
+  boundary, or later, is judged at the next boundary.
+- An applied commit takes effect at the end of cycle B, which is 5 cycles after the DL boundary or 4
+  after the UL boundary. An access whose second access-phase cycle is B or earlier still finds the
+  commit pending, so a ``STATUS`` or commit-word read shows it and a weight write or commit of that
+  direction ends with ``PSLVERR``.
 - While a commit is pending, weight writes and another commit of that direction end with ``PSLVERR``
   (reason ``COMMIT_PENDING``, ``IRQ_STATUS.COMMIT_ERR``). Weight reads are allowed.
 - A weight write waits for free cycles of the weight store, because play-out and capture reads come
