@@ -17,10 +17,11 @@ The beamformer sits outside, between the fetch and the FIFO.
 Symbol timeline
 ---------------
 
-The head is held as slot, symbol in slot, symbol index and air time. Symbol m starts once "now" reaches
-air(m) − playout. We compare now + playout with air(m) instead, so the per-symbol work is only the air
-time of the next symbol, air(m) + 21,920 (or 22,240 after symbol 0), reduced modulo the period. The
-compare is pipelined over two cycles.
+The head is held as slot, symbol in slot, symbol index and air time. Symbol m may start once "now"
+reaches air(m) − playout. We compare now + playout with air(m) instead, so the per-symbol work is only
+the air time of the next symbol, air(m) + 21,920 (or 22,240 after symbol 0), reduced modulo the period.
+The compare has four register stages (the sum, its reduction into the period, the difference and the
+reached test), so a symbol that is not held back starts 4 cycles after "now" reaches its play-out start.
 
 A symbol starts only when the jitter buffer reports the same head (``i_head_sym``) and the deadline
 queue has room. At the start:
