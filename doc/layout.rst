@@ -24,7 +24,11 @@ other layout runs on the same machine share the limit.
   layout runs (``GFH_LAYOUT=1``) get the define, so ``make synth`` still synthesizes the full size.
 - After the flow, ``syn/pnr_check.tcl`` reads the final design, its extracted parasitics and the
   flow's logs and metrics, and writes one line per unit to ``build/pnr/summary.txt``. The check
-  fails on a missing log, report or figure. ``make pnr`` fails if any unit misses a target.
+  fails on a missing log, report or figure. The line gives the worst setup slack at each corner
+  (``wns_wc_ps``, ``wns_bc_ps``), the total negative setup slack at WC, the worst hold slack at each
+  corner (``hold_wc_ps``, ``hold_bc_ps``), the worst maximum and minimum delay slack of the crossing
+  paths (``cross_max_ps``, ``cross_min_ps``, ``none`` in a run with one clock) and the number of open
+  crossing endpoints (``cross_open``). ``make pnr`` fails if any unit misses a target.
 - A unit whose flow stops is listed as failed and is taken up at the next ``make pnr``. Its folder
   keeps a hash of the sources it was started on (``sources.sha1``), and while the sources still
   match, the flow continues from its last finished stage. Otherwise the folder is cleaned and the
@@ -39,8 +43,11 @@ A unit passes when all of the following hold:
 - every supply pin of a cell, RAM macro or part sits on ``VDD`` or ``VSS``, and the grid of each net
   reaches all of them from the supply pins of the run (``check_power_grid`` of OpenROAD on the final
   design, which also fails on a floating piece of the grid),
-- setup slack at the slow corner (WC) and hold slack at the fast corner (BC) are not negative after
+- setup and hold slack at both the slow corner (WC) and the fast corner (BC) are not negative after
   extraction of the routed design, for every clock,
+- every path between the two clocks meets the maximum and minimum delay of its crossing exception at
+  both corners, and no crossing endpoint is timed by the clock edges instead (synthesis note,
+  "Clock crossings"),
 - every port except a clock has both a minimum and a maximum delay in the constraints written by
   every stage of the flow, from synthesis to the final design,
 - no pin exceeds the maximum slew or capacitance of the library after extraction.
@@ -133,7 +140,8 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
 
 The constraint file is the one of the synthesis runs, with no change for layout. Resets keep their
 ideal driver at the port, and the flow buffers them like any other high-fanout net. The check
-reports the setup and hold slack of the paths from every reset port apart, in ``pnr_timing.txt``.
+writes the four slacks of every clock, every crossing group and the paths from every reset port to
+``pnr_timing.txt``.
 
 Port delays are counted from the clock pin of one flop of the run (``-reference_pin``), the first
 flop of the domain that the constraint file finds. At the top level every unit hangs on one balanced

@@ -2,8 +2,8 @@ Synthesis and timing
 ====================
 
 We synthesize the full-size design for the ASAP7 PDK with the OpenROAD flow scripts and time the
-netlist with OpenSTA, setup at the slow corner (WC) and hold at the fast corner (BC). ``make synth``
-runs it outside CI. It needs ``FLOW_HOME`` to point to the flow directory, takes one to two hours on
+netlist with OpenSTA, setup and hold at both the slow corner (WC) and the fast corner (BC). ``make
+synth`` runs it outside CI. It needs ``FLOW_HOME`` to point to the flow directory, takes one to two hours on
 two cores, and writes one folder per unit under ``build/synth/`` with the combined figures in
 ``build/synth/summary.txt``. ``make sta-top`` then links the unit netlists under the top level and
 times the paths between units.
@@ -19,12 +19,13 @@ runs the steps below for each unit, two units at a time.
 - The flow's ``synth`` step reads every file of ``rtl/gfh.f`` through the slang front end with
   ``SYNTHESIS`` and ``GFH_ASAP7_MACROS`` defined, flattens the unit and maps it to the RVT cells of the
   slow-corner Liberty. ``SYNTH_ARGS = -noabc`` leaves the mapping to the flow's own ABC step, which
-  aims at the 1,628 ps period.
+  aims at the 1,627.604 ps period.
 - ``syn/sta.tcl`` loads the netlist into OpenROAD with both corners and buffers the high-fanout nets
   with ``repair_design -pre_placement``. Yosys leaves wide address and enable nets unbuffered, and
   without buffer trees their delay says nothing about the design.
-- OpenSTA then reports setup at WC and hold at BC for each clock, with the three worst paths of each
-  in ``synth_paths.txt`` beside the unit's ``synth_timing.txt``.
+- OpenSTA then reports setup and hold at WC and at BC for each clock, with the three worst paths of
+  each in ``synth_paths.txt`` beside the unit's ``synth_timing.txt``. A unit with both clocks also
+  gets the paths between them, by group (see "Clock crossings").
 
 The timing has no wire parasitics and ideal clocks, so it measures the logic depth that the RTL sets.
 The section table and the weight store are instantiated twice with different parameters, and each
@@ -113,7 +114,7 @@ clock gets only the core clock.
      - Value
      - Reason
    * - core clock ``i_clk``
-     - 1,628 ps (614.4 MHz)
+     - 1,627.604 ps (614.4 MHz)
      - specification
    * - MAC clock ``i_mac_clk``
      - 2,560 ps (390.625 MHz)
@@ -138,19 +139,54 @@ clock gets only the core clock.
    * - input drive and output load
      - ``BUFx2`` driver on data inputs, 2 fF on outputs
      - resets keep an ideal driver until the layout builds their trees
-   * - asynchronous clock groups
-     - core and MAC
-     - the domains meet only in the gray-coded crossing FIFOs and the synchronizer wrappers
    * - false path from ``i_tod``
      - into the ``gfh_bus_capture`` register of the time base
      - the bus is captured only while it is stable around the PPS edge
 
-No other exception is set, and the clocks are those of the specification. A failing path is fixed in
-the RTL.
+Apart from the clock crossings below, no other exception is set, and the clocks are those of the
+specification. A failing path is fixed in the RTL.
 
 The reference pin adds the insertion delay of the clock tree once the layout has built it. With the
 ideal clocks of ``make synth`` and ``make sta-top`` its clock arrives at 0 ps, so the port delays are
 the same as when they were counted from the clock edge.
+
+Clock crossings
+~~~~~~~~~~~~~~~
+
+The core and MAC clocks have no phase relation, so no path between them is timed by the clock edges.
+Every crossing path takes a maximum delay and a minimum delay of 0 ps on its data path alone
+(``-ignore_clock_latency``, which leaves out the clock tree of both ends). OpenSTA has no
+``set_bus_skew``, so the skew of a Gray bus is bounded by its maximum delay, with the minimum of 0 ps
+as the other side. The constraint file finds the crossing registers by their names in the wrappers
+and by the clock of each register, so it applies to the ingress, the egress and the top level alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - Bound
+     - Reason
+   * - Gray pointers of ``gfh_async_fifo`` and the completion count of egress, into the first flop of
+       ``gfh_sync2_bus``
+     - maximum one period of the clock that writes them (1,627.604 ps from the core, 2,560 ps from
+       the MAC side), minimum 0 ps
+     - a Gray value read in the other domain is a value of the sequence only while its bits arrive
+       less than one step apart, and the writer may step every cycle
+   * - storage flops of ``gfh_async_fifo`` into the read domain
+     - maximum three read periods (7,680 ps in egress, 4,882.812 ps in ingress), minimum 0 ps
+     - a word is written at the edge that moves the write pointer, and the read side passes the
+       pointer through two synchronizer flops and one register before it raises valid and reads the
+       word combinationally
+   * - into the first flop of ``gfh_sync2`` (the reset flags and echoes of ``gfh_async_fifo``, the
+       toggle of ``gfh_pulse_sync``)
+     - false path from the other clock
+     - a two-flop synchronizer takes a level at any time
+
+``syn/sta.tcl``, ``syn/sta_top.tcl`` and the layout check report every crossing group (the start
+register without bit indices) with its worst maximum and minimum delay slack at WC and at BC, and
+leave the crossing paths out of the figures of each clock. A crossing endpoint that is timed by the
+clock edges has no bound, and is listed and counted as open. ``make synth`` and ``make sta-top``
+report these figures, and the layout check fails on a negative slack or an open endpoint.
 
 Results
 -------
@@ -377,7 +413,8 @@ netlists of ``make synth``, and runs outside CI.
   171,052 buffers.
 - Every top-level net is traced from the unit pins that it reaches, back through the glue cells, to
   the unit pins or input ports that drive it. For every pair of driving and receiving unit, OpenSTA
-  reports the paths through the driving pins and then the receiving pins, setup at WC and hold at BC.
+  reports the paths through the driving pins and then the receiving pins, setup and hold at WC and
+  at BC.
   A path that passes a unit without a register counts for both of its crossings.
 
 The figures of every pair go to ``top_timing.txt`` and the worst setup and hold path of every pair to

@@ -7,9 +7,6 @@ create_clock -name core_clk -period $clk_period [get_ports i_clk]
 set mac_clock_port [get_ports -quiet i_mac_clk]
 if { [llength $mac_clock_port] } {
   create_clock -name mac_clk -period $mac_period $mac_clock_port
-
-  # The two domains meet only in the gray-coded crossing FIFOs and the synchronizer wrappers.
-  set_clock_groups -asynchronous -group core_clk -group mac_clk
 }
 
 # PORT GROUPS
@@ -91,4 +88,68 @@ set_load 2 [all_outputs]
 set tod_inputs [get_ports -quiet i_tod*]
 if { [llength $tod_inputs] } {
   set_false_path -from $tod_inputs
+}
+
+# CLOCK CROSSINGS
+# The two clocks have no phase relation, so a path between them is not timed by the clock edges. It
+# takes a maximum and a minimum delay on its data path alone, with the clock latency of both ends
+# left out. OpenSTA has no set_bus_skew, so the skew of a Gray bus is bounded by its maximum delay
+# and a minimum delay of 0 ps. The crossing registers are found by their names in the wrappers and
+# by their clocks.
+if { [llength $mac_clock_port] } {
+  set period(core_clk) $clk_period
+  set period(mac_clk) $mac_period
+  foreach {source target} {core_clk mac_clk mac_clk core_clk} {
+    array unset in_source
+    array unset in_target
+    foreach cell [all_registers -cells -clock $source] {
+      set in_source([get_full_name $cell]) 1
+    }
+    foreach cell [all_registers -cells -clock $target] {
+      set in_target([get_full_name $cell]) 1
+    }
+
+    # Gray pointers of the crossing FIFOs and the completion count of the egress, into the first
+    # flop of gfh_sync2_bus (meta_r with a bit index). A Gray value is read right only while its
+    # bits arrive less than one period of the writing clock apart, since the writer may step again
+    # one period later.
+    set gray_cells {}
+    foreach cell [get_cells -quiet -hierarchical *.meta_r\[*] {
+      if { [info exists in_target([get_full_name $cell])] } {
+        lappend gray_cells $cell
+      }
+    }
+    if { [llength $gray_cells] } {
+      set_max_delay $period($source) -ignore_clock_latency -from [get_clocks $source] \
+        -to $gray_cells
+      set_min_delay 0 -ignore_clock_latency -from [get_clocks $source] -to $gray_cells
+    }
+
+    # Storage of the crossing FIFOs. A word is written at the edge that moves the write pointer,
+    # and the read side passes the pointer through two synchronizer flops and one register before
+    # it raises valid and reads the word combinationally, so the word has three read periods.
+    set storage_cells {}
+    foreach cell [get_cells -quiet -hierarchical *.mem_r\[*] {
+      if { [info exists in_source([get_full_name $cell])] } {
+        lappend storage_cells $cell
+      }
+    }
+    if { [llength $storage_cells] } {
+      set_max_delay [expr { 3 * $period($target) }] -ignore_clock_latency -from $storage_cells \
+        -to [get_clocks $target]
+      set_min_delay 0 -ignore_clock_latency -from $storage_cells -to [get_clocks $target]
+    }
+
+    # First flop of gfh_sync2 (meta_r alone), which takes the reset flags and echoes of the
+    # crossing FIFOs and the toggle of the pulse synchronizer at any time.
+    set level_cells {}
+    foreach cell [get_cells -quiet -hierarchical *.meta_r\$*] {
+      if { [info exists in_target([get_full_name $cell])] } {
+        lappend level_cells $cell
+      }
+    }
+    if { [llength $level_cells] } {
+      set_false_path -from [get_clocks $source] -to $level_cells
+    }
+  }
 }

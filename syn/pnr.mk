@@ -73,7 +73,7 @@ $(PNR_DIR)/%/flow.done: $(SYNTH_SOURCES)
 	  sleep 60; \
 	done
 
-$(PNR_DIR)/%/pnr.txt: $(PNR_DIR)/%/flow.done syn/pnr_check.tcl
+$(PNR_DIR)/%/pnr.txt: $(PNR_DIR)/%/flow.done syn/pnr_check.tcl syn/crossing.tcl
 	if [ -f $(PNR_DIR)/$*/flow.failed ]; then \
 	  cp $(PNR_DIR)/$*/flow.failed $@; \
 	elif $(call pnr_flow,$*) run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) \

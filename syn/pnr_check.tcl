@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file dirname [info script]]/crossing.tcl
 
 set unit $::env(DESIGN_NICKNAME)
 set log_dir $::env(LOG_DIR)
@@ -172,18 +173,33 @@ foreach name {VDD VSS} {
 read_spef $results_dir/6_final.spef
 set_propagated_clock [all_clocks]
 
-proc worst { args } {
-  set paths [find_timing_paths {*}$args]
-  if { [llength $paths] == 0 } {
-    return ""
+# The search gives the worst path of each path group. The crossing paths form a group of their
+# own and are reported apart, so the figures of a clock leave them out.
+proc clock_paths { args } {
+  set paths {}
+  foreach path [find_timing_paths {*}$args] {
+    if { ![$path is_path_delay] } {
+      lappend paths $path
+    }
   }
-  return [get_property [lindex $paths 0] slack]
+  return $paths
+}
+
+proc worst { args } {
+  set slack ""
+  foreach path [clock_paths {*}$args] {
+    set value [get_property $path slack]
+    if { $slack eq "" || $value < $slack } {
+      set slack $value
+    }
+  }
+  return $slack
 }
 
 proc failing { args } {
   set total 0.0
   set count 0
-  foreach path [find_timing_paths {*}$args -slack_max 0 -group_path_count 1000000 \
+  foreach path [clock_paths {*}$args -slack_max 0 -group_path_count 1000000 \
     -endpoint_path_count 1] {
     set total [expr { $total + [get_property $path slack] }]
     incr count
@@ -191,38 +207,44 @@ proc failing { args } {
   return [list $count $total]
 }
 
+# Setup and hold are checked at both corners.
 set details [open $reports_dir/pnr_timing.txt w]
-set setup_wc ""
-set hold_bc ""
+array set wns {setup,WC "" setup,BC "" hold,WC "" hold,BC ""}
 set tns_wc 0.0
 foreach clock [all_clocks] {
   set name [get_name $clock]
-  set setup [worst -path_delay max -corner WC -to $clock]
-  lassign [failing -path_delay max -corner WC -to $clock] setup_count setup_total
-  set hold [worst -path_delay min -corner BC -to $clock]
-  lassign [failing -path_delay min -corner BC -to $clock] hold_count hold_total
-  if { $setup eq "" || $hold eq "" } {
-    fail "no timed path to $name"
+  set line $name
+  foreach {check delay} {setup max hold min} {
+    foreach corner {WC BC} {
+      set slack [worst -path_delay $delay -corner $corner -to $clock]
+      if { $slack eq "" } {
+        fail "no timed $check path to $name at $corner"
+      }
+      lassign [failing -path_delay $delay -corner $corner -to $clock] count total
+      append line [format " %s %s worst %.1f tns %.1f failing %d" $check $corner $slack $total \
+        $count]
+      if { $check eq "setup" && $corner eq "WC" } {
+        set tns_wc [expr { $tns_wc + $total }]
+      }
+      if { $wns($check,$corner) eq "" || $slack < $wns($check,$corner) } {
+        set wns($check,$corner) $slack
+      }
+    }
   }
-  puts $details [format "%s setup WC worst %.1f tns %.1f failing %d hold BC worst %.1f failing %d" \
-    $name $setup $setup_total $setup_count $hold $hold_count]
-  set tns_wc [expr { $tns_wc + $setup_total }]
-  if { $setup_wc eq "" || $setup < $setup_wc } {
-    set setup_wc $setup
-  }
-  if { $hold_bc eq "" || $hold < $hold_bc } {
-    set hold_bc $hold
-  }
+  puts $details $line
 }
+lassign [crossing_check $details] cross_max cross_min cross_open
 
 # Resets were timed with an ideal driver before placement, so their buffer trees are shown apart.
 foreach port [get_ports -quiet *rst_n] {
-  set name [get_full_name $port]
-  set setup [worst -path_delay max -corner WC -from $port]
-  set hold [worst -path_delay min -corner BC -from $port]
-  puts $details [format "%s setup WC worst %s hold BC worst %s" $name \
-    [expr { $setup eq "" ? "none" : [format %.1f $setup] }] \
-    [expr { $hold eq "" ? "none" : [format %.1f $hold] }]]
+  set line [get_full_name $port]
+  foreach {check delay} {setup max hold min} {
+    foreach corner {WC BC} {
+      set slack [worst -path_delay $delay -corner $corner -from $port]
+      append line " $check $corner worst [expr { $slack eq "" ? "none" : [format %.1f $slack] }]"
+    }
+  }
+  puts $details $line
 }
 set slew_cap [expr { [sta::max_slew_violation_count] + [sta::max_capacitance_violation_count] }]
 puts $details "max slew violations [sta::max_slew_violation_count]"
@@ -230,14 +252,23 @@ puts $details "max capacitance violations [sta::max_capacitance_violation_count]
 close $details
 
 # SUMMARY LINE
+# A unit without a second clock has no crossing, and its crossing slacks read "none".
+set cross_pass [expr { $cross_open == 0 }]
+foreach slack [list $cross_max $cross_min] {
+  if { $slack ne "none" && $slack < 0 } {
+    set cross_pass 0
+  }
+}
 set pass [expr { $drc == 0 && $unrouted == 0 && $supply_open == 0 && $undelayed == 0 \
-  && $setup_wc >= 0 && $hold_bc >= 0 && $slew_cap == 0 }]
+  && $wns(setup,WC) >= 0 && $wns(setup,BC) >= 0 && $wns(hold,WC) >= 0 && $wns(hold,BC) >= 0 \
+  && $cross_pass && $slew_cap == 0 }]
 set line [format "%-20s %s cells %d macros %d area_um2 %.0f util_pct %.1f wns_wc_ps %.1f\
-  tns_wc_ps %.1f hold_bc_ps %.1f drc %d unrouted %d supply_open %d undelayed_ports %d\
-  slew_cap %d run_min %.0f peak_gb %.1f" \
+  wns_bc_ps %.1f tns_wc_ps %.1f hold_wc_ps %.1f hold_bc_ps %.1f cross_max_ps %s cross_min_ps %s\
+  cross_open %d drc %d unrouted %d supply_open %d undelayed_ports %d slew_cap %d run_min %.0f\
+  peak_gb %.1f" \
   $unit [expr { $pass ? "PASS" : "FAIL" }] $cells $macros $area [expr { 100 * $utilization }] \
-  $setup_wc $tns_wc $hold_bc $drc $unrouted $supply_open $undelayed $slew_cap \
-  [expr { $seconds / 60 }] \
+  $wns(setup,WC) $wns(setup,BC) $tns_wc $wns(hold,WC) $wns(hold,BC) $cross_max $cross_min \
+  $cross_open $drc $unrouted $supply_open $undelayed $slew_cap [expr { $seconds / 60 }] \
   [expr { $peak_kb / 1048576.0 }]]
 set summary [open $reports_dir/pnr_check.txt w]
 puts $summary $line

@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file dirname [info script]]/crossing.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 # FANOUT BUFFERING
@@ -12,31 +13,49 @@ set paths_file $::env(REPORTS_DIR)/synth_paths.txt
 set fields {fanout cap slew}
 puts $summary "buffered [llength [get_cells *]] cells"
 
+# The search gives the worst path of each path group. The crossing paths form a group of their
+# own and are reported apart, so the figures of a clock leave them out.
+proc clock_paths { args } {
+  set paths {}
+  foreach path [find_timing_paths {*}$args] {
+    if { ![$path is_path_delay] } {
+      lappend paths $path
+    }
+  }
+  return $paths
+}
+
 proc endpoint_count { args } {
-  return [llength [find_timing_paths {*}$args -group_path_count 100000 -endpoint_path_count 1]]
+  return [llength [clock_paths {*}$args -group_path_count 100000 -endpoint_path_count 1]]
 }
 
-# SETUP AT THE SLOW CORNER
-report_checks -path_delay max -corner WC -group_path_count 3 -endpoint_path_count 1 \
-  -fields $fields -digits 1 > $paths_file
-foreach clock [all_clocks] {
-  set name [get_name $clock]
-  set worst [find_timing_paths -path_delay max -corner WC -to $clock]
-  set slack [expr { [llength $worst] ? [format %.1f [get_property [lindex $worst 0] slack]] : "none" }]
-  set failing [endpoint_count -path_delay max -corner WC -to $clock -slack_max 0]
-  puts $summary "setup WC $name worst_slack $slack failing_endpoints $failing"
+proc worst_slack_of { args } {
+  set slack ""
+  foreach path [clock_paths {*}$args] {
+    set value [get_property $path slack]
+    if { $slack eq "" || $value < $slack } {
+      set slack $value
+    }
+  }
+  return [expr { $slack eq "" ? "none" : [format %.1f $slack] }]
 }
 
-# HOLD AT THE FAST CORNER
-report_checks -path_delay min -corner BC -group_path_count 3 -endpoint_path_count 1 \
-  -fields $fields -digits 1 >> $paths_file
-foreach clock [all_clocks] {
-  set name [get_name $clock]
-  set worst [find_timing_paths -path_delay min -corner BC -to $clock]
-  set slack [expr { [llength $worst] ? [format %.1f [get_property [lindex $worst 0] slack]] : "none" }]
-  set failing [endpoint_count -path_delay min -corner BC -to $clock -slack_max 0]
-  puts $summary "hold BC $name worst_slack $slack failing_endpoints $failing"
+# SETUP AND HOLD AT BOTH CORNERS
+close [open $paths_file w]
+foreach {check delay} {setup max hold min} {
+  foreach corner {WC BC} {
+    report_checks -path_delay $delay -corner $corner -group_path_count 3 -endpoint_path_count 1 \
+      -fields $fields -digits 1 >> $paths_file
+    foreach clock [all_clocks] {
+      set name [get_name $clock]
+      set slack [worst_slack_of -path_delay $delay -corner $corner -to $clock]
+      set failing [endpoint_count -path_delay $delay -corner $corner -to $clock -slack_max 0]
+      puts $summary "$check $corner $name worst_slack $slack failing_endpoints $failing"
+    }
+  }
 }
+
+crossing_check $summary
 
 # CHECKS
 report_check_types -max_slew -max_capacitance -max_fanout -violators >> $paths_file

@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file dirname [info script]]/crossing.tcl
 
 # LINK
 # GFH_NETLISTS holds the top-level glue and one netlist per unit parameterization.
@@ -126,7 +127,7 @@ close [open $paths_file w]
 puts $summary "linked [llength [get_cells *]] cells"
 foreach pair [lsort [array names from_pins]] {
   set args [pair_args $pair]
-  foreach check {{max WC setup} {min BC hold}} {
+  foreach check {{max WC setup} {max BC setup} {min WC hold} {min BC hold}} {
     lassign $check delay corner name
     set search [list -path_delay $delay -corner $corner {*}$args]
     set failing [llength [find_timing_paths {*}$search -slack_max 0 -group_path_count 100000 \
@@ -138,7 +139,13 @@ foreach pair [lsort [array names from_pins]] {
   flush $summary
 }
 
+# CLOCK CROSSINGS
+crossing_check $summary
+
 # WHOLE DESIGN
-puts $summary "design setup WC [format %.1f [worst_slack -max -corner WC]]"
-puts $summary "design hold BC [format %.1f [worst_slack -min -corner BC]]"
+foreach {check delay} {setup -max hold -min} {
+  foreach corner {WC BC} {
+    puts $summary "design $check $corner [format %.1f [worst_slack $delay -corner $corner]]"
+  }
+}
 close $summary
