@@ -233,10 +233,11 @@ X check
 -------
 
 ``dv/gate/tb_gate_xcheck.v`` drives the full netlist, glue and all 15 unit runs, in Icarus 13. Flops
-and macro words start at X. Both resets are held low together for 16 MAC cycles (26 core cycles),
-the power-up minimum of the specification, with both clocks running at their rates. Only the inputs
-that their protocols keep low are driven: ``i_mac_rx_tvalid``, ``i_rrx_tvalid``, ``i_psel``,
-``i_penable`` and ``i_pps``. Every other input, the ``tready`` inputs included, stays X. After each
+and macro words start at X. The core clock runs at 1,627.604 ps and the MAC clock at 2,560 ps, and
+the bench keeps a time precision of 1 fs, so that the core half period of 813.802 ps is exact. Both
+resets are held low together for 16 MAC cycles (26 core cycles), the power-up minimum of the
+specification. Only the inputs that their protocols keep low are driven: ``i_mac_rx_tvalid``,
+``i_rrx_tvalid``, ``i_psel``, ``i_penable`` and ``i_pps``. Every other input, the ``tready`` inputs included, stays X. After each
 reset is released at an edge of its clock, the bench samples the control outputs at every falling
 edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
 

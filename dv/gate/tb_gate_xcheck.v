@@ -1,8 +1,8 @@
 // Reset from X of the gfh_top netlist, with a check that every control output is known afterwards.
-`timescale 1ps / 1ps
+`timescale 1ps / 1fs
 
 module tb_gate_xcheck;
-  localparam CORE_PERIOD_PS = 1628;
+  localparam real CORE_PERIOD_PS = 1627.604;
   localparam MAC_PERIOD_PS = 2560;
   localparam RESET_CYCLES = 16;
   localparam CHECK_CYCLES = 256;
