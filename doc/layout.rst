@@ -33,8 +33,8 @@ other layout runs on the same machine share the limit.
   keeps a hash of the sources it was started on (``sources.sha1``), and while the sources still
   match, the flow continues from its last finished stage. Otherwise the folder is cleaned and the
   run starts again. A unit that finished is not laid out again until the RTL, ``syn/config.mk`` or the SDC changes, or for a
-  glue run the power grid script ``syn/pdn_glue.tcl``. A change of ``syn/pnr_check.tcl`` repeats the
-  check alone.
+  glue run the power grid script ``syn/pdn_glue.tcl``. A change of ``syn/pnr_check.tcl`` or
+  ``syn/crossing.tcl`` repeats the check alone.
 
 A unit passes when all of the following hold:
 

@@ -8,7 +8,7 @@ SYNTH_UNITS ?= gfh_time_base gfh_csr gfh_ingress gfh_bfp_decomp gfh_sect_table \
 	gfh_ul_combiner gfh_playout gfh_ul_capture gfh_tx_sched gfh_egress
 
 SYNTH_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') syn/config.mk syn/constraint.sdc \
-	syn/sta.tcl syn/crossing.tcl
+	syn/sta.tcl
 orfs = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
 	GFH_UNIT=$(1) WORK_HOME=$(SYNTH_DIR)/$(1) NUM_CORES=1
 netlist = $(SYNTH_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
@@ -20,7 +20,7 @@ synth: $(SUMMARIES)
 	cat $(SYNTH_DIR)/summary.txt
 
 # ONE UNIT
-$(SYNTH_DIR)/%/summary.txt: $(SYNTH_SOURCES)
+$(SYNTH_DIR)/%/summary.txt: $(SYNTH_SOURCES) syn/crossing.tcl
 	mkdir -p $(SYNTH_DIR)/$*
 	$(call orfs,$*) clean_synth > $(SYNTH_DIR)/$*/flow.log 2>&1
 	$(call orfs,$*) synth >> $(SYNTH_DIR)/$*/flow.log 2>&1
