@@ -2,9 +2,9 @@ Synthesis and timing
 ====================
 
 We synthesize the full-size design for the ASAP7 PDK with the OpenROAD flow scripts and time the
-netlist with OpenSTA, setup and hold at both the slow corner (WC) and the fast corner (BC). ``make
-synth`` runs it outside CI. It needs ``FLOW_HOME`` to point to the flow directory, takes one to two hours on
-two cores, and writes one folder per unit under ``build/synth/`` with the combined figures in
+netlist with OpenSTA, setup and hold at both the slow corner (WC) and the fast corner (BC).
+``make synth`` runs it outside CI. It needs ``FLOW_HOME`` to point to the flow directory, takes one
+to two hours on two cores, and writes one folder per unit under ``build/synth/`` with the combined figures in
 ``build/synth/summary.txt``. ``make sta-top`` then links the unit netlists under the top level and
 times the paths between units.
 
