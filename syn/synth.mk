@@ -20,7 +20,7 @@ synth: $(SUMMARIES)
 	cat $(SYNTH_DIR)/summary.txt
 
 # ONE UNIT
-$(SYNTH_DIR)/%/summary.txt: $(SYNTH_SOURCES)
+$(SYNTH_DIR)/%/summary.txt: $(SYNTH_SOURCES) syn/crossing.tcl
 	mkdir -p $(SYNTH_DIR)/$*
 	$(call orfs,$*) clean_synth > $(SYNTH_DIR)/$*/flow.log 2>&1
 	$(call orfs,$*) synth >> $(SYNTH_DIR)/$*/flow.log 2>&1
