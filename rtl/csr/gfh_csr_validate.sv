@@ -29,7 +29,9 @@ module gfh_csr_validate
   localparam int unsigned DL_LATENCY_MIN = 4915;  // store drain 2,048, section writes 2,867
   localparam int unsigned PLAYOUT_FIXED = DEADLINE_LEAD_CYC + 64;  // deadline lead and pipeline
   localparam int unsigned UL_TXWIN_MAX = 2 * SYM_CYC - 4096;
-  localparam int unsigned UL_OPEN_MAX = SLOT_CYC - SYM_CYC;
+  // The UL table holds the slot of the last ended symbol and the next, so a window of slot s must
+  // open after symbol 0 of slot s - 1 has ended. That long symbol sets the limit.
+  localparam int unsigned UL_OPEN_MAX = SLOT_CYC - SYM0_CYC;
   localparam int unsigned RATE_MAX = 25000;
   localparam int unsigned CPLANE_WIRE_BYTES = MIN_FRAME_BYTES + WIRE_EXTRA_BYTES;
   localparam int unsigned FRAME_WIRE_BYTES = ETH_HDR_BYTES + MSG_HDR_BYTES + WIRE_EXTRA_BYTES;
