@@ -67,7 +67,7 @@ module gfh_csr_cfg
   localparam int unsigned RATE_RESET = 20000;
   localparam logic [INC_W-1:0] INC_RESET = INC_W'(longint'(RATE_RESET) * 10240 / 3);
   localparam int unsigned BUCKET_RESET = 18000;
-  localparam car_cfg_t CAR_RESET = '{prb: '0, layers: 3'd4, width: WIDTH_W'(9)};
+  localparam car_cfg_t CAR_RESET = '{prb: '0, layers: 3'(NLAYER), width: WIDTH_W'(9)};
 
   function automatic logic is_window(input logic [WORD_W-1:0] word);
     return word inside {W_DL_OPEN, W_DL_CLOSE, W_DL_PLAYOUT, W_UL_OPEN, W_UL_CLOSE, W_UL_TXWIN,
