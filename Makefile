@@ -72,6 +72,8 @@ test:
 .PHONY: regs-build
 regs-build:
 	$(MAKE) -C dv/regs BUILD=$(abspath $(BUILD))/regs $(abspath $(BUILD))/regs/gfh_regs_tb
+	$(MAKE) -C dv/regs BUILD=$(abspath $(BUILD))/regs_reduced DEFINES=-DGFH_LAYOUT_REDUCED \
+		$(abspath $(BUILD))/regs_reduced/gfh_regs_tb
 
 # Numerical accuracy target of the C model against NumPy
 numerics:

@@ -32,6 +32,7 @@ export logs
     # Longest first, so that the rest run beside it
     printf '%s\0%s\0' full_load "$build/top/Vtb_top +test=full_load +seed=46 +verilator+rand+reset+2 +verilator+seed+46"
     printf '%s\0%s\0' regs "$build/regs/gfh_regs_tb"
+    printf '%s\0%s\0' regs_reduced "$build/regs_reduced/gfh_regs_tb"
     printf '%s\0%s\0' model "python3 dv/model/model_check.py"
     printf '%s\0%s\0' numerics "python3 dv/model/numerics.py"
   fi

@@ -1,4 +1,4 @@
-// Register header check against the package and the reset state of the CSR block.
+// Register header check against the package, with the CSR block's reset state and write checks.
 module gfh_regs_tb;
   import gfh_pkg::*;
 
@@ -8,6 +8,15 @@ module gfh_regs_tb;
     input string name,
     output int unsigned value
   );
+
+`ifdef GFH_LAYOUT_REDUCED
+  localparam string NAME = "regs_reduced";
+`else
+  localparam string NAME = "regs";
+`endif
+
+  localparam logic [31:0] CAR_SMALL = 32'((10 << CAR_PRB_LSB) | (2 << CAR_LAYERS_LSB) |
+      (8 << CAR_ANT_LSB) | (9 << CAR_MANT_LSB));
 
   int errors = 0;
   bit checked[string];
@@ -193,7 +202,9 @@ module gfh_regs_tb;
   logic rst_n = 1'b0;
   logic psel = 1'b0;
   logic penable = 1'b0;
+  logic pwrite = 1'b0;
   logic [APB_ADDR_W-1:0] paddr = '0;
+  logic [31:0] pwdata = '0;
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
@@ -206,10 +217,10 @@ module gfh_regs_tb;
       .i_rst_n(rst_n),
       .i_psel(psel),
       .i_penable(penable),
-      .i_pwrite(1'b0),
+      .i_pwrite(pwrite),
       .i_paddr(paddr),
-      .i_pwdata('0),
-      .i_pstrb('0),
+      .i_pwdata(pwdata),
+      .i_pstrb(4'hF),
       .i_pprot('0),
       .o_prdata(prdata),
       .o_pready(pready),
@@ -239,13 +250,15 @@ module gfh_regs_tb;
       .o_irq()
   );
 
-  task automatic check_reset(input string name, input logic [APB_ADDR_W-1:0] addr);
-    int unsigned value;
+  // One APB access, returning the read data and the error response
+  task automatic apb(input logic write, input logic [APB_ADDR_W-1:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output logic ok);
     int cycles = 0;
-    checked[name] = 1'b1;
     @(negedge clk);
-    psel  = 1'b1;
-    paddr = addr;
+    psel   = 1'b1;
+    pwrite = write;
+    paddr  = addr;
+    pwdata = wdata;
     @(negedge clk);
     penable = 1'b1;
     do begin
@@ -253,16 +266,77 @@ module gfh_regs_tb;
       cycles++;
     end while (!pready && cycles < 100);
     #0.1;
-    if (gfh_hdr_lookup(name, value) == 0) begin
-      $display("FAIL %s missing from the header table", name);
-      errors++;
-    end else if (!pready || pslverr || prdata != value) begin
-      $display("FAIL %s is 0x%0h in the header, reads 0x%0h after reset", name, value, prdata);
-      errors++;
-    end
+    rdata = prdata;
+    ok = pready && !pslverr;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic check_reset(input string name, input logic [APB_ADDR_W-1:0] addr,
+                             input logic [31:0] adjust_mask = '0,
+                             input logic [31:0] adjust_value = '0);
+    int unsigned value;
+    logic [31:0] rdata;
+    logic ok;
+    checked[name] = 1'b1;
+    apb(1'b0, addr, '0, rdata, ok);
+    if (gfh_hdr_lookup(name, value) == 0) begin
+      $display("FAIL %s missing from the header table", name);
+      errors++;
+    end else begin
+      value = (value & ~adjust_mask) | adjust_value;
+      if (!ok || rdata != value) begin
+        $display("FAIL %s expects 0x%0h from the header, reads 0x%0h after reset", name, value,
+                 rdata);
+        errors++;
+      end
+    end
+  endtask
+
+  // ACCEPTANCE OF WRITES
+  // Writes one word, then reads STATUS.REASON and the word back
+  task automatic check_write(input string what, input logic [APB_ADDR_W-1:0] addr,
+                             input logic [31:0] wdata, input logic [APB_ADDR_W-1:0] read_addr,
+                             input int unsigned reason, input logic [31:0] expected);
+    logic [31:0] rdata;
+    logic ok;
+    int unsigned status_reason;
+    apb(1'b1, addr, wdata, rdata, ok);
+    if (!ok) begin
+      $display("FAIL %s: write ended with an error", what);
+      errors++;
+    end
+    apb(1'b0, A_STATUS, '0, rdata, ok);
+    status_reason = (rdata >> STATUS_REASON_LSB) & ((1 << $bits(reason_e)) - 1);
+    if (!ok || status_reason != reason) begin
+      $display("FAIL %s: STATUS.REASON is %0d, expected %0d", what, status_reason, reason);
+      errors++;
+    end
+    apb(1'b0, read_addr, '0, rdata, ok);
+    if (!ok || rdata != expected) begin
+      $display("FAIL %s: reads 0x%0h, expected 0x%0h", what, rdata, expected);
+      errors++;
+    end
+  endtask
+
+  // The UL window group with open_ul in ns and every other word at its reset value. Run before any
+  // accepted UL write, so that a refused one reads back the reset value.
+  task automatic check_ul_open(input int unsigned open_ns, input reason_e reason);
+    int unsigned guard;
+    int unsigned expected = open_ns;
+    logic [31:0] rdata;
+    logic ok;
+    void'(gfh_hdr_lookup("GFH_WIN_UL_GUARD_RESET", guard));
+    if (reason != RSN_NONE) void'(gfh_hdr_lookup("GFH_WIN_UL_OPEN_RESET", expected));
+    apb(1'b1, A_WIN_UL_OPEN, open_ns, rdata, ok);
+    if (!ok) begin
+      $display("FAIL WIN_UL_OPEN %0d ns: staged write ended with an error", open_ns);
+      errors++;
+    end
+    check_write($sformatf("WIN_UL_OPEN %0d ns", open_ns), A_WIN_UL_GUARD, guard, A_WIN_UL_OPEN,
+                32'(reason), expected);
   endtask
 
   initial begin
@@ -273,7 +347,13 @@ module gfh_regs_tb;
 
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
+`ifdef GFH_LAYOUT_REDUCED
+    // The header gives the full-size reset, and this build resets layers to its own NLAYER
+    check_reset("GFH_CAR_CFG_RESET", A_CAR_CFG0, 32'(((1 << CAR_LAYERS_W) - 1) << CAR_LAYERS_LSB),
+                32'(NLAYER << CAR_LAYERS_LSB));
+`else
     check_reset("GFH_CAR_CFG_RESET", A_CAR_CFG0);
+`endif
     check_reset("GFH_WIN_DL_OPEN_RESET", A_WIN_DL_OPEN);
     check_reset("GFH_WIN_DL_CLOSE_RESET", A_WIN_DL_CLOSE);
     check_reset("GFH_WIN_DL_PLAYOUT_RESET", A_WIN_DL_PLAYOUT);
@@ -287,6 +367,17 @@ module gfh_regs_tb;
     check_reset("GFH_ETH_MTU_RESET", A_ETH_MTU);
     check_reset("GFH_ID_VALUE", A_ID);
 
+    // UL_OPEN LIMIT
+    // Cycles are floor(ns * 384 / 625), so 463,803 ns is the largest value within the 284,960
+    // cycles of 307,200 - 22,240, and 464,323 ns is 285,280 cycles.
+    check_ul_open(464323, RSN_UL_OPEN);
+    check_ul_open(463804, RSN_UL_OPEN);
+    check_ul_open(463803, RSN_NONE);
+
+    // CARRIER WORD OF BOTH BUILDS
+    check_write("CAR_CFG0 10 PRB, 2 layers", A_CAR_CFG0, CAR_SMALL, A_CAR_CFG0, 32'(RSN_NONE),
+                CAR_SMALL);
+
     // Every header entry must have been compared
     for (int i = 0; i < gfh_hdr_count(); i++) begin
       if (!checked.exists(gfh_hdr_name(i))) begin
@@ -296,10 +387,10 @@ module gfh_regs_tb;
     end
 
     if (errors == 0) begin
-      $display("PASS regs");
+      $display("PASS %s", NAME);
       $finish;
     end else begin
-      $fatal(1, "FAIL regs: %0d mismatches", errors);
+      $fatal(1, "FAIL %s: %0d mismatches", NAME, errors);
     end
   end
 
