@@ -17,7 +17,7 @@ package gfh_tb_pkg;
   // section "Access"
   localparam int APB_PREADY_LOW_MAX = 29;
 
-  localparam int UL_OPEN_MAX_NS = 464323;  // 285,280 cycles, the largest the UL_OPEN rule allows
+  localparam int UL_OPEN_MAX_NS = 463803;  // 284,960 cycles, the largest the UL_OPEN rule allows
 
   typedef byte unsigned bytes_t[$];
   typedef bit [BEAT_W-1:0] beat_t;
