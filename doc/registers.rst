@@ -269,6 +269,9 @@ reset value).
 
 The other bits are ignored and read as 0. ``ant`` always reads 8.
 
+The reset values above are those of the full-size build. The ``GFH_LAYOUT_REDUCED`` build of the
+layout runs resets layers to its 2 layers per carrier, so both words reset to 0x09080800 there.
+
 Window words
 ~~~~~~~~~~~~
 
@@ -403,8 +406,9 @@ When several rules fail, the lowest code is reported.
      - rate_mbps > 25,000
    * - 12
      - ``UL_OPEN``
-     - open_ul > 285,280 (307,200 − 21,920, because the UL section table holds the current and the
-       next slot), or close_ul > open_ul
+     - open_ul > 284,960 (307,200 − 22,240, because the UL section table holds the slot of the last
+       ended symbol and the next, so a window must not open before symbol 0 of the slot before it
+       has ended), or close_ul > open_ul
    * - 13
      - ``COMMIT_PENDING``
      - not a configuration reason, see "Error responses"
