@@ -425,7 +425,7 @@ int gfh_cfg_check(const uint32_t word[GFH_NCW]) {
   if ((uint64_t)rate * 125u < 2u * (uint64_t)load) return GFH_RSN_RATE_LOW;
   if (rate > 25000u) return GFH_RSN_RATE_HIGH;
 
-  if (open_ul > 285280 || close_ul > open_ul) return GFH_RSN_UL_OPEN;
+  if (open_ul > 284960 || close_ul > open_ul) return GFH_RSN_UL_OPEN;
   return GFH_RSN_NONE;
 }
 

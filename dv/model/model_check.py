@@ -819,8 +819,8 @@ def check_config(model, c):
     c.eq("playout 26,432 ns for 546 PRBs", reason(DL_PLAYOUT=26432, **two), 7)
     c.eq("txwin + guard 39,744 cycles", reason(UL_TXWIN=64688, UL_GUARD=0), 0)
     c.eq("txwin + guard 39,745 cycles", reason(UL_TXWIN=64690, UL_GUARD=0), 8)
-    c.eq("UL open 464,324 ns (285,280 cycles)", reason(UL_OPEN=464324), 0)
-    c.eq("UL open 464,325 ns (285,281 cycles)", reason(UL_OPEN=464325), 12)
+    c.eq("UL open 463,803 ns (284,960 cycles)", reason(UL_OPEN=463803), 0)
+    c.eq("UL open 463,804 ns (284,961 cycles)", reason(UL_OPEN=463804), 12)
     c.eq("UL close equal to open", reason(UL_OPEN=50000, UL_CLOSE=50000), 0)
     c.eq("UL close above open", reason(UL_OPEN=50000, UL_CLOSE=50002), 12)
 
