@@ -8,7 +8,6 @@ module gfh_tb_tests_ul_late;
   localparam int MARGIN = 1229;  // 2 us
   localparam int LAYERS = 4;
   localparam int WIDTH = 9;
-  localparam int OPEN_NS = 464323;  // 285,280 cycles, the largest the UL_OPEN rule allows
   // Play-out 15,360 cycles before air time, so that at 273 PRBs no DL packet is open from 8,760
   // cycles before a strobe until 6,560 cycles after it, where the steps are taken and land
   localparam int PLAYOUT_NS = 25000;
@@ -55,7 +54,7 @@ module gfh_tb_tests_ul_late;
     tb_top.u_env.power_on();
     tb_top.u_env.cfg_carrier(0, 273, LAYERS, WIDTH);
     tb_top.u_env.cfg_win_dl(125000, 40000, PLAYOUT_NS);
-    tb_top.u_env.cfg_win_ul(OPEN_NS, 0, 30000, 2000);
+    tb_top.u_env.cfg_win_ul(UL_OPEN_MAX_NS, 0, 30000, 2000);
     tb_top.u_env.cfg_shaper(20000, 18000);
     tb_top.u_env.cfg_mtu(0);
     for (int l = 0; l < LAYERS; l++) tb_top.u_env.weight_row_random(M_UL, 0, beams[l]);
@@ -195,8 +194,8 @@ module gfh_tb_tests_ul_late;
                      land > 0 ? $sformatf("stepped %0d cycles past its end", land) :
                      $sformatf("ended %0d cycles after N", -land));
 
-    // Early sections, from the strobe that opens m
-    tb_top.u_tests_capture_step.wait_after(tadd(air_of(s * 14 + k + 1), MARGIN));
+    // Early sections, once m opens
+    tb_top.u_tests_capture_step.wait_after(tadd(air_of(m), P - int'(ns2cyc(ul_open_ns)) + MARGIN));
     for (int l = 0; l < LAYERS; l++)
       tb_top.u_env.send_cplane(M_UL, 0, l, s + 1, k, 1, EARLY_ID + l, EARLY_FIRST, EARLY_PRBS,
                                beams[l]);
