@@ -703,19 +703,19 @@ Tests
      - interface specification "Time steps" (``STEP_DISCARD``, the N − 4 and N − 3 to N − 1 rules)
        and "Where requests meet" (time step against the first beat of a radio RX packet)
    * - ``ul_step_first_beat``
-     - Carrier 0 alone at 24 PRBs and 2 layers, with the UL window opening 285,280 cycles before
+     - Carrier 0 alone at 24 PRBs and 2 layers, with the UL window opening 284,960 cycles before
        air time and play-out 15,360 cycles before it. After the step latency and the skew of
-       ``TIME_CYCLE`` are measured as in ``ul_pop_race``, nine rounds each take symbol k of a slot
-       s. Sections of (s, k) are accepted, and sections of (s + 1, k) arrive in the first 80
-       cycles after the strobe that ends (s, k), when slot s + 1 opens. Radio RX sends (s, k) with
-       its first beat 4,090 cycles after that strobe, and a PPS steps time forward so that the
-       first beat comes from 6 cycles before N to 2 after it, one offset per round, where N is the
-       first cycle of the stepped time, and "now" in N is the air time of (s + 1, k + 1). The
-       strobe that ends (s + 1, k) therefore comes in N, and a packet that starts in N or later
-       has its timing. The model is told N before the first beat. A first beat in N − 4 or earlier
-       makes the packets of (s, k), all counted in ``STEP_DISCARD``, one in N − 3 to N − 1 is
-       counted in ``UL_SYM_DISCARD`` and makes nothing, and one in N or later makes the packets of
-       (s + 1, k), which leave exact. ``UL_SYM_DISCARD``, ``STEP_DISCARD``, ``TX_DROP_GRANT``,
+       ``TIME_CYCLE`` are measured as in ``ul_pop_race``, nine rounds each take symbol 0 of a slot
+       s. Sections of (s, 0) are accepted, and sections of (s + 1, 0) arrive in the first 80
+       cycles after the strobe that ends (s, 0), when their window opens, because symbol 0 is
+       22,240 cycles long. Radio RX sends (s, 0) with its first beat 4,090 cycles after that
+       strobe, and a PPS steps time forward so that the first beat comes from 6 cycles before N to
+       2 after it, one offset per round, where N is the first cycle of the stepped time, and "now"
+       in N is the air time of (s + 1, 1). The strobe that ends (s + 1, 0) therefore comes in N,
+       and a packet that starts in N or later has its timing. The model is told N before the first
+       beat. A first beat in N − 4 or earlier makes the packets of (s, 0), all counted in
+       ``STEP_DISCARD``, one in N − 3 to N − 1 is counted in ``UL_SYM_DISCARD`` and makes nothing,
+       and one in N or later makes the packets of (s + 1, 0), which leave exact. ``UL_SYM_DISCARD``, ``STEP_DISCARD``, ``TX_DROP_GRANT``,
        ``TX_DROP_RELEASE`` and the frames sent must equal the model's in every round.
      - corner case time step, radio RX first beat against a step
    * - ``ul_unfit_drop``

@@ -9,9 +9,9 @@ module gfh_tb_tests_capture_step;
   localparam int SENT_WAIT = 6000;  // a round's packets have left this long after the first beat
 
   // FIRST BEAT AGAINST A STEP
-  // A section of the next slot opens at the strobe that ends a symbol when open_ul is 285,280
-  // cycles, the largest the UL_OPEN rule allows.
-  localparam int BEAT_OPEN_NS = 464323;
+  // At the largest open a section of symbol 0 of the next slot opens at the strobe that ends
+  // symbol 0, because that symbol is 22,240 cycles long, so every round takes symbol 0. A later
+  // symbol would leave its next-slot sections less than 4,000 cycles before its first beat.
   // Play-out starts 15,360 cycles before air time, so no DL packet is open from a strobe until
   // 6,560 cycles after it, and a forward step of about a slot there meets no play-out.
   localparam int BEAT_PLAYOUT_NS = 25000;
@@ -194,6 +194,7 @@ module gfh_tb_tests_capture_step;
     ul_tally_t first;
     ul_tally_t last;
     longint strobe_cyc;
+    longint open_cyc;
     longint first_cyc;
     longint step_cyc;
     longint edge_cyc;
@@ -213,8 +214,12 @@ module gfh_tb_tests_capture_step;
                                                         BEAT_SECT_ID + 10 + l, 0, BEAT_PRBS,
                                                         beams[l]));
 
-    // Sections of s + 1 from the strobe that ends symbol k, when slot s + 1 opens
+    // Sections of s + 1 from the strobe that ends symbol k, when their window opens
     strobe_cyc = cyc_of(air_of(n + 1), cyc_now());
+    open_cyc = cyc_of(tadd(air_of(n + 14), P - int'(ns2cyc(ul_open_ns))), cyc_now());
+    if (open_cyc != strobe_cyc)
+      tb_fail($sformatf("%s: sections of slot %0d open %0d cycles after the strobe", what, s + 1,
+                        open_cyc - strobe_cyc));
     tb_top.u_env.wait_cycles(strobe_cyc + SECT_QUEUE_AFTER - cyc_now());
     foreach (next_sections[i]) tb_top.u_mac.send(next_sections[i]);
 
@@ -274,16 +279,15 @@ module gfh_tb_tests_capture_step;
   task automatic ul_step_first_beat();
     int x;
     int s;
-    int k;
     string wrong;
     string failures;
     /*verilator no_inline_task*/
-    watchdog_cycles = 2_000_000;
+    watchdog_cycles = 4_000_000;
     x = 1500;
     tb_top.u_env.power_on();
     tb_top.u_env.cfg_carrier(0, BEAT_PRBS, BEAT_LAYERS, 9);
     tb_top.u_env.cfg_win_dl(125000, 40000, BEAT_PLAYOUT_NS);
-    tb_top.u_env.cfg_win_ul(BEAT_OPEN_NS, 0, 30000, 2000);
+    tb_top.u_env.cfg_win_ul(UL_OPEN_MAX_NS, 0, 30000, 2000);
     tb_top.u_env.cfg_shaper(20000, 18000);
     tb_top.u_env.cfg_mtu(0);
     for (int l = 0; l < BEAT_LAYERS; l++) tb_top.u_env.weight_row_random(M_UL, 0, beams[l]);
@@ -301,20 +305,14 @@ module gfh_tb_tests_capture_step;
     tb_top.u_phy.ul_active = 0;
     if (gfh_dpi_commit_pending(M_UL) != 0) tb_fail("UL commit not applied at the first slot");
 
-    // One round per offset. A round leaves time in slot s + 1, so the next takes the symbol
-    // three later there, or symbol 1 of the slot after it.
+    // One round per offset. A round leaves time in symbol 1 of slot s + 1, so the next takes
+    // the slot after it.
     failures = "";
     s = x + 1;
-    k = 1;
     for (int offset = OFFSET_MIN; offset <= OFFSET_MAX; offset++) begin
-      beat_round(s, k, offset, wrong);
+      beat_round(s, 0, offset, wrong);
       if (wrong != "") failures = {failures, "\n  ", wrong};
-      s += 1;
-      k += 3;
-      if (k > 10) begin
-        s += 1;
-        k = 1;
-      end
+      s += 2;
     end
     tb_top.u_env.check_model_counters("end of test");
     tb_top.u_env.check_time_steps();
