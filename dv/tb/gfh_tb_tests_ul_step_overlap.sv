@@ -8,10 +8,9 @@ module gfh_tb_tests_ul_step_overlap;
   localparam int MARGIN = 1229;  // 2 us
   localparam int PRBS = 24;
   localparam int LAYERS = 4;
-  // UL window opening 285,280 cycles before air time, so slot s + 1 opens at the strobe that ends
-  // symbol k of s, and play-out 15,360 cycles before air time, so that no DL packet is open from a
-  // strobe until 6,560 cycles after it
-  localparam int OPEN_NS = 464323;
+  // UL window at the largest open, so that symbol k of slot s + 1 opens 320 cycles after the strobe
+  // that ends symbol k of s, and play-out 15,360 cycles before air time, so that no DL packet is
+  // open from a strobe until 6,560 cycles after it
   localparam int PLAYOUT_NS = 25000;
   localparam int LOCK_LEAD = 14960;
   localparam int EDGE_LEAD = 200;  // planning ahead of the PPS edge
@@ -20,8 +19,11 @@ module gfh_tb_tests_ul_step_overlap;
 
   // CAPTURE HALF STARTED AGAIN
   // First beat of the held symbol after its strobe. Its 576 beats end 4,576 cycles after the
-  // strobe, past the 4,000 cycles the next slot's sections need to enter the table.
+  // strobe, past the 4,000 cycles the next slot's sections need to enter the table once they have
+  // arrived, from 320 cycles after the strobe on.
   localparam int HELD_FIRST = 4000;
+  localparam int SETTLE = 4000;  // a section is in the table this long after its arrival
+  localparam int ARRIVAL_MAX = 12;  // arrival after the last MAC beat, read here as at most this
 
   // TWO STEPS
   localparam int HOLD_PRBS = 64;  // 64 one-PRB sections per layer in the symbol before the steps
@@ -42,7 +44,7 @@ module gfh_tb_tests_ul_step_overlap;
     tb_top.u_env.power_on();
     tb_top.u_env.cfg_carrier(0, prb, LAYERS, 9);
     tb_top.u_env.cfg_win_dl(125000, 40000, PLAYOUT_NS);
-    tb_top.u_env.cfg_win_ul(OPEN_NS, 0, 30000, 2000);
+    tb_top.u_env.cfg_win_ul(UL_OPEN_MAX_NS, 0, 30000, 2000);
     tb_top.u_env.cfg_shaper(20000, 18000);
     tb_top.u_env.cfg_mtu(0);
     for (int l = 0; l < LAYERS; l++) tb_top.u_env.weight_row_random(M_UL, 0, beams[l]);
@@ -133,7 +135,7 @@ module gfh_tb_tests_ul_step_overlap;
   // with N gap idle cycles after its last beat, "now" in N being air(m + 1) for m = (s + 1, k).
   // The packet of m, of the same symbol number and so the same buffer half, starts in N, while
   // the last PRBs of a are still on their way to the buffer for small gaps. Sections of m over
-  // PRBs 0, 1, 2 and 3 to 23 are accepted from the strobe on.
+  // PRBs 0, 1, 2 and 3 to 23 are accepted from their window's opening on.
   task automatic inflight_round(int s, int k, int gap);
     int a;
     int m;
@@ -142,12 +144,14 @@ module gfh_tb_tests_ul_step_overlap;
     ul_tally_t first;
     ul_tally_t last;
     longint strobe_cyc;
+    longint open_cyc;
     longint first_a;
     longint last_a;
     longint n_cyc;
     longint edge_cyc;
     longint sec;
     int unsigned ns;
+    rx_frame m_sections[$];
     string what;
     string wrong;
     /*verilator no_inline_task*/
@@ -160,15 +164,18 @@ module gfh_tb_tests_ul_step_overlap;
       tb_top.u_env.send_cplane(M_UL, 0, l, s, k, 1, SECT_ID + 4 + l, PRBS - 2, 2, beams[l]);
     end
 
-    // Sections of m once slot s + 1 opens
+    // Sections of m once their window opens
     strobe_cyc = cyc_of(air_of(a + 1), cyc_now());
-    tb_top.u_env.wait_cycles(strobe_cyc + 2 - cyc_now());
+    open_cyc = cyc_of(tadd(air_of(m), P - int'(ns2cyc(ul_open_ns))), cyc_now());
+    tb_top.u_env.wait_cycles(open_cyc + 2 - cyc_now());
     for (int l = 0; l < LAYERS; l++) begin
       for (int p = 0; p < 3; p++)
-        tb_top.u_env.send_cplane(M_UL, 0, l, s + 1, k, 1, SECT_ID + 10 * (p + 1) + l, p, 1,
-                                 beams[l]);
-      tb_top.u_env.send_cplane(M_UL, 0, l, s + 1, k, 1, SECT_ID + 40 + l, 3, PRBS - 3, beams[l]);
+        m_sections.push_back(tb_top.u_env.cplane_frame(M_UL, 0, l, s + 1, k, 1,
+                                                       SECT_ID + 10 * (p + 1) + l, p, 1, beams[l]));
+      m_sections.push_back(tb_top.u_env.cplane_frame(M_UL, 0, l, s + 1, k, 1, SECT_ID + 40 + l, 3,
+                                                     PRBS - 3, beams[l]));
     end
+    foreach (m_sections[i]) tb_top.u_mac.send(m_sections[i]);
 
     // Held symbol, step and the symbol of the same half
     first_a = strobe_cyc + HELD_FIRST;
@@ -189,6 +196,10 @@ module gfh_tb_tests_ul_step_overlap;
       tb_fail($sformatf("%s: last beat in %0d and next first beat in %0d, planned %0d and %0d",
                         what, tb_top.u_phy.ul_last_beat_cyc[a], tb_top.u_rx_first.last_at(0),
                         last_a, n_cyc));
+    foreach (m_sections[i])
+      if (m_sections[i].last_cyc + ARRIVAL_MAX + SETTLE > n_cyc)
+        tb_fail($sformatf("%s: a section of symbol %0d came %0d cycles before its capture", what, m,
+                          n_cyc - m_sections[i].last_cyc));
 
     // Next symbols of the half, after the step
     for (int l = 0; l < LAYERS; l++) begin
