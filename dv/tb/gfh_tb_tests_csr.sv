@@ -441,7 +441,8 @@ module gfh_tb_tests_csr;
         logic [31:0] open;
         logic [31:0] txwin;
         words = {A_WIN_UL_OPEN, A_WIN_UL_CLOSE, A_WIN_UL_TXWIN, A_WIN_UL_GUARD};
-        open  = chance(50) ? near(464324) : chance(85) ? $urandom_range(464000, 0) : range_fault();
+        open  = chance(50) ? near(UL_OPEN_MAX_NS) : chance(85) ? $urandom_range(UL_OPEN_MAX_NS, 0) :
+            range_fault();
         if (chance(60)) group_word(A_WIN_UL_OPEN, open, outcome);
         if (chance(60)) begin
           value = chance(50) ? near(written[A_WIN_UL_OPEN]) : chance(85) ?
