@@ -421,6 +421,18 @@ Tests
        and never pass the slot that ends a change.
      - slot of a carrier change at the slot boundary, and the end of a pending change
        ("Configuration changes")
+   * - ``ul_open_max_edge``
+     - Carrier 0 at 24 PRBs, 2 layers and 9 bits, with the UL window opening 284,960 cycles
+       (463,803 ns) before air time, the largest that the ``UL_OPEN`` rule accepts, and a close of
+       0 to 1,000 cycles drawn in each of six rounds. In each round, sections of symbol 0 of slot
+       s are sent with the last byte of one 1 to 20 cycles, and of four others 20 to 270 cycles,
+       after air(s, 0) − open, which is the strobe that ends symbol 0 of s − 1. All of them are
+       accepted, ``UL_REJ_SLOT`` and ``UL_REJ_LATE`` stay 0, and their 30 packets leave exact with
+       the model. Half way through, a commit of the UL group with an open of 285,280 cycles
+       (464,323 ns) and one of 284,961 cycles are refused with reason 12 and
+       ``IRQ_STATUS.CFG_REJECT``, and every UL window word reads its active value. ``+ul_open_ns``
+       runs the rounds at another open.
+     - the UL window that the ``UL_OPEN`` rule accepts against the slots of the UL section table
    * - ``ul_basic``
      - UL C-plane through the MAC, UL weights committed, capture and 6 packets compared with the
        model.
@@ -873,6 +885,17 @@ Tests
        ``i_pps`` rises, and that PPS locks at the position of its ToD, with ``TIME_CYCLE`` and the
        strobes following it.
      - PPS at the end of a core reset
+   * - ``ul_reset_mid_rx``
+     - Carrier 0 at 10 PRBs, 2 layers and 9 bits, locked and capturing. In each of nine rounds a
+       radio RX packet of a captured symbol is cut by a core reset of 16 to 24 cycles at a random
+       beat. The PHY goes on with the packet, leaves one idle cycle 1 to 8 beats after the reset and
+       sends the rest to its tlast, so the first beat after the idle cycle is on antennas 0 to 3 in
+       half the rounds and 4 to 7 in the others. The beats before the idle cycle are ignored, and
+       the block is unlocked with its carrier disabled, so ``UL_SYM_DISCARD`` reads 1 after the
+       remainder and 3 after two whole packets, the second right after the tlast of the first,
+       with every other counter 0. No assertion of the design may fire. A new bring-up follows
+       each round, and its two-symbol uplink run leaves exact with consecutive sequence IDs.
+     - core reset in the middle of a radio RX packet, the first packet after the reset
    * - ``reset_mac_rx_drop``
      - Carrier 0 at 100 PRBs, one layer and 9 bits. While symbol m plays, the MAC domain is reset
        for 300 MAC cycles and the MAC model keeps sending. A section of m + 1 over PRBs 0 to 49 and
@@ -1873,7 +1896,8 @@ during a reset of their domain), which the table does not repeat.
      - ``reset_core_mac_side``
    * - Core reset: radio RX beats during it are ignored, and the first packet after it starts
        after an idle cycle or a tlast
-     - ``reset_core_mac_side`` (``UL_SYM_DISCARD``)
+     - ``reset_core_mac_side`` (``UL_SYM_DISCARD``), ``ul_reset_mid_rx`` (a packet cut by the
+       reset and continued after it)
    * - After a core reset the block is unlocked, messages are counted as outside every window, and
        nothing plays until a PPS
      - ``reset_core_mac_side`` (counters against the model), ``reset_core_pps`` (no strobe,

@@ -213,15 +213,21 @@ module gfh_tb_phy
     end
   end
 
-  // Beats of no expected symbol, from the cycle that starts now; the block must discard them
-  task automatic stray_here(int beats);
+  // Beats of no expected symbol, from the cycle that starts now; the block must discard them. With
+  // idle_before set, one idle cycle comes before that beat.
+  task automatic stray_here(int beats, int idle_before = -1, int sym_num = 0);
     /*verilator no_inline_task*/
     ul_busy = 1;
     for (int b = 0; b < beats; b++) begin
+      if (b == idle_before) begin
+        o_rrx_tvalid <= 1'b0;
+        o_rrx_tlast  <= 1'b0;
+        @(posedge i_clk);
+      end
       o_rrx_tvalid <= 1'b1;
       o_rrx_tdata  <= {$urandom(), $urandom(), $urandom(), $urandom()};
       o_rrx_tlast  <= (b == beats - 1);
-      o_rrx_tuser  <= {4'd0, 3'((b % 2) * 4), 1'b0};
+      o_rrx_tuser  <= {4'(sym_num), 3'((b % 2) * 4), 1'b0};
       @(posedge i_clk);
     end
     o_rrx_tvalid <= 1'b0;

@@ -220,6 +220,7 @@ module tb_top;
   gfh_tb_tests_rx_gap u_tests_rx_gap ();
   gfh_tb_tests_ul_step_overlap u_tests_ul_step_overlap ();
   gfh_tb_tests_ul_late u_tests_ul_late ();
+  gfh_tb_tests_ul_edges u_tests_ul_edges ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -390,12 +391,14 @@ module tb_top;
       "sect_queue_full_lanes": u_tests_sect_timing.sect_queue_full_lanes();
       "dl_head_pop_race": u_tests_sect_timing.dl_head_pop_race();
       "car_slot_edge": u_tests_sect_timing.car_slot_edge();
+      "ul_open_max_edge": u_tests_ul_edges.ul_open_max_edge();
       // resets
       "reset_mac_traffic": u_tests_reset.reset_mac_traffic();
       "reset_core_traffic": u_tests_reset.reset_core_traffic();
       "reset_core_mac_side": u_tests_reset_ports.reset_core_mac_side();
       "reset_core_pps": u_tests_reset_ports.reset_core_pps();
       "reset_mac_rx_drop": u_tests_reset_ports.reset_mac_rx_drop();
+      "ul_reset_mid_rx": u_tests_ul_edges.ul_reset_mid_rx();
       // coverage
       "cov_ul_commit_pending": u_tests_cov.cov_ul_commit_pending();
       "cov_underrun": u_tests_cov.cov_underrun();
