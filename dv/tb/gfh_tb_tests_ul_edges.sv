@@ -166,6 +166,7 @@ module gfh_tb_tests_ul_edges;
   // the band of one layer, and the far ones the rest of both layers.
   task automatic edge_round(int s, int round, output string wrong);
     longint edge_cyc;
+    longint near_target;
     longint offset;
     int near_layer;
     int far_layer;
@@ -205,11 +206,14 @@ module gfh_tb_tests_ul_edges;
     far_frames.push_back(tb_top.u_env.cplane_frame(M_UL, 0, far_layer, s, 0, 1, id + 4, 15,
                                                    EDGE_PRBS - 15, edge_beams[far_layer]));
 
-    // Targets of the far frames, spread over their range and at least two frame times apart
+    // The tlast of a frame comes one or two cycles before its target. The near frame of the first
+    // round aims at the first cycles after the open. The far targets are spread over their range
+    // and at least a frame time and its gap apart.
     for (int i = 0; i < FAR_SECTIONS; i++)
-      targets.push_back(FAR_MIN + 14 + i * 60 + longint'($urandom_range(30, 0)));
-    send_at(near_frame, edge_cyc + NEAR_MIN + 4 + longint'($urandom_range(NEAR_MAX - NEAR_MIN - 8,
-                                                                             0)));
+      targets.push_back(FAR_MIN + 2 + i * 62 + longint'($urandom_range(44, 0)));
+    near_target = NEAR_MIN + 2;
+    if (round > 0) near_target += longint'($urandom_range(NEAR_MAX - NEAR_MIN - 2, 0));
+    send_at(near_frame, edge_cyc + near_target);
     foreach (far_frames[i]) send_at(far_frames[i], edge_cyc + targets[i]);
     tb_top.u_mac.wait_rx_idle();
 
