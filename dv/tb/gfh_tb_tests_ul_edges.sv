@@ -36,7 +36,7 @@ module gfh_tb_tests_ul_edges;
   localparam int TABLE_WAIT = 4000;  // an accepted section is in the table by then
 
   int reset_beams[$] = '{41, 42};
-  int edge_beams[$] = '{51, 52};
+  int edge_beams [$] = '{51, 52};
 
   // Largest ns setting that converts to at most cyc cycles, by floor(ns × 384 / 625)
   function automatic int unsigned ns_for_cyc(int cyc);
@@ -54,8 +54,8 @@ module gfh_tb_tests_ul_edges;
     tb_top.u_tests_ul.setup(RESET_PRBS, RESET_LAYERS, 9, 0, first, reset_beams, 30000, RESET_LEAD);
     tb_top.u_tests_ul.wait_ul_open(first);
     tb_top.u_tests_ul.send_sections(0, first, 2, '{0, RESET_PRBS, reset_beams[0]});
-    tb_top.u_tests_ul.send_sections(1, first, 2, '{0, 4, reset_beams[1], 4, RESET_PRBS - 4,
-                                                   reset_beams[0]});
+    tb_top.u_tests_ul.send_sections(1, first, 2,
+                                    '{0, 4, reset_beams[1], 4, RESET_PRBS - 4, reset_beams[0]});
     tb_top.u_tests_ul.finish(first + 1);
     if (tb_top.u_tests_ul.expected_packets() != 6 ||
         tb_top.u_mac.tx_frames - frames_before != tb_top.u_tests_ul.expected_packets())
@@ -143,7 +143,7 @@ module gfh_tb_tests_ul_edges;
     for (int r = 0; r < RESET_ROUNDS; r++) begin
       first = (1000 + 40 * r) * 14 + 1;
       normal_run(first, $sformatf("run before round %0d", r));
-      reset_len  = RESET_MIN + r % (RESET_MAX - RESET_MIN + 1);
+      reset_len = RESET_MIN + r % (RESET_MAX - RESET_MIN + 1);
       idle_after = IDLE_MIN + (5 * r) % (IDLE_MAX - IDLE_MIN + 1);
       cut = int'($urandom_range(beats - RESET_MAX - IDLE_MAX - TAIL_MIN, 2));
       if ((cut + reset_len + idle_after) % 2 != r % 2) cut++;
@@ -197,14 +197,16 @@ module gfh_tb_tests_ul_edges;
     edge_cyc = cyc_of(tadd(air_of(s * 14), P - int'(ns2cyc(ul_open_ns))), cyc_now());
     near_frame = tb_top.u_env.cplane_frame(M_UL, 0, near_layer, s, 0, 1, id, 0, half,
                                            edge_beams[near_layer]);
-    far_frames.push_back(tb_top.u_env.cplane_frame(M_UL, 0, near_layer, s, 0, 1, id + 1, half,
-                                                   EDGE_PRBS - half, edge_beams[far_layer]));
-    far_frames.push_back(tb_top.u_env.cplane_frame(M_UL, 0, far_layer, s, 0, 1, id + 2, 0, 6,
-                                                   edge_beams[far_layer]));
-    far_frames.push_back(tb_top.u_env.cplane_frame(M_UL, 0, far_layer, s, 0, 1, id + 3, 6, 9,
-                                                   edge_beams[near_layer]));
-    far_frames.push_back(tb_top.u_env.cplane_frame(M_UL, 0, far_layer, s, 0, 1, id + 4, 15,
-                                                   EDGE_PRBS - 15, edge_beams[far_layer]));
+    far_frames.push_back(
+        tb_top.u_env.cplane_frame(
+        M_UL, 0, near_layer, s, 0, 1, id + 1, half, EDGE_PRBS - half, edge_beams[far_layer]));
+    far_frames.push_back(tb_top.u_env.cplane_frame(
+                         M_UL, 0, far_layer, s, 0, 1, id + 2, 0, 6, edge_beams[far_layer]));
+    far_frames.push_back(tb_top.u_env.cplane_frame(
+                         M_UL, 0, far_layer, s, 0, 1, id + 3, 6, 9, edge_beams[near_layer]));
+    far_frames.push_back(
+        tb_top.u_env.cplane_frame(
+        M_UL, 0, far_layer, s, 0, 1, id + 4, 15, EDGE_PRBS - 15, edge_beams[far_layer]));
 
     // The tlast of a frame comes one or two cycles before its target. The near frame of the first
     // round aims at the first cycles after the open. The far targets are spread over their range
@@ -220,22 +222,20 @@ module gfh_tb_tests_ul_edges;
     // The stimulus must have met its ranges
     offset = near_frame.last_cyc - edge_cyc;
     if (offset < NEAR_MIN || offset > NEAR_MAX)
-      tb_fail($sformatf("%s: the near section's last byte came %0d cycles after the open", what,
-                        offset));
+      tb_fail($sformatf(
+              "%s: the near section's last byte came %0d cycles after the open", what, offset));
     foreach (far_frames[i]) begin
       offset = far_frames[i].last_cyc - edge_cyc;
       if (offset < FAR_MIN || offset > FAR_MAX)
-        tb_fail($sformatf("%s: a far section's last byte came %0d cycles after the open", what,
-                          offset));
+        tb_fail($sformatf(
+                "%s: a far section's last byte came %0d cycles after the open", what, offset));
     end
 
     tb_top.u_env.wait_cycles(TABLE_WAIT);
     tb_top.u_env.counter(C_UL_REJ_SLOT, value);
-    if (value != before_slot)
-      wrong = {wrong, $sformatf(" UL_REJ_SLOT +%0d;", value - before_slot)};
+    if (value != before_slot) wrong = {wrong, $sformatf(" UL_REJ_SLOT +%0d;", value - before_slot)};
     tb_top.u_env.counter(C_UL_REJ_LATE, value);
-    if (value != before_late)
-      wrong = {wrong, $sformatf(" UL_REJ_LATE +%0d;", value - before_late)};
+    if (value != before_late) wrong = {wrong, $sformatf(" UL_REJ_LATE +%0d;", value - before_late)};
     tb_info($sformatf(
             "%s: close %0d ns, near section %0d cycles after the open, far ones %0d to %0d%s",
             what,
