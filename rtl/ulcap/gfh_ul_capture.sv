@@ -120,7 +120,8 @@ module gfh_ul_capture
   assign o_rrx_tready = i_rst_n;
 
   // After reset, beats are dropped until the stream has been idle for a cycle or has ended a
-  // packet, because the rest of a packet cut by the reset cannot be placed.
+  // packet, because the rest of a packet cut by the reset cannot be placed. The beat counters hold
+  // on the dropped beats, so the first beat taken starts a packet.
   logic             synced_r;
   logic             in_sym_r;
   logic             half_r;
@@ -147,7 +148,7 @@ module gfh_ul_capture
         half_r   <= 1'b0;
         sc_r     <= '0;
         prb_r    <= '0;
-      end else begin
+      end else if (synced_r) begin
         in_sym_r <= 1'b1;
         half_r   <= !half_r;
         if (half_r) begin
@@ -552,9 +553,11 @@ module gfh_ul_capture
     cb_tag.width   = half_ctx_r[cb_beat.carrier][tag_parity_r[TAG_DEPTH-1]].width;
   end
 
+  // Only captured beats reach the combiner, because a discarded packet cut by a reset need not
+  // hold whole beat pairs.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cb_valid_r <= 1'b0;
-    else cb_valid_r <= pipe_valid_r[DATA_DELAY-1];
+    else cb_valid_r <= pipe_valid_r[DATA_DELAY-1] && tag_capture_r[TAG_DEPTH-1];
   end
 
   always_ff @(posedge i_clk) begin
