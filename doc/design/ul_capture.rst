@@ -29,7 +29,13 @@ time base in the same cycle. A first beat arriving in the very cycle of the symb
 maps to the symbol the strobe closed. Beat position (half, subcarrier, PRB) is counted from the
 previous ``tlast``. After reset, beats are ignored and not counted until the stream has been idle for
 a cycle or has ended a packet, because the rest of a packet cut by the reset cannot be placed. The
-block is unlocked after reset in any case, so nothing is lost that could have been captured.
+block is unlocked after reset in any case, so nothing is lost that could have been captured. The
+first beat taken after that starts a packet, so a remainder that follows an idle cycle gets its own
+decision and is discarded and counted once.
+
+Only the beats of a captured carrier-symbol that lie inside its PRB count go on to the combiner. A
+discarded packet need not hold whole beat pairs (the rest of a packet cut by a reset can start on
+either beat of a subcarrier), and its beats would otherwise break the combiner's pairing.
 
 The decision on a carrier-symbol (c, n) is made 3 cycles after its first beat is presented. The
 carrier-symbol is captured when all of the following hold, and otherwise it is discarded and counted

@@ -217,19 +217,6 @@ forward time step (see the known issues). The top level is not laid out.
   sends them in full. The interface specification does not say whether a section accepted in that
   way makes packets of its later symbols, and a lost packet of another section is data loss, so
   this holds the release. The other late-rule tests queue a one-symbol section instead.
-- `probe_reset_mix` passes at its list seed 120 but stops at seeds 4120, 5120, 7120, 8120, 9120 and
-  10120 of a sweep over 120 and 1120 to 12120, on the UL combiner's assertion that its input beats
-  pair ("first beat without its second beat"). The test as it was before its MAC-reset burst was
-  made to wait for an uplink frame stops in the same way at 4120, 8120, 9120 and 10120. At seeds
-  4120, 8120 and 10120 the assertion fires 15 cycles after the first beat of the first radio RX
-  packet after the second bring-up locks, and that packet is presented in whole pairs. The test's
-  core reset ends while radio RX sends symbol 11, and the testbench then drives its 48 stray beats
-  over the rest of that packet, so the port sees the stray tlast and then a packet of 5,312 beats,
-  which is not a whole number of PRBs. The block is unlocked at that time and must discard it. At
-  seeds 4120 and 8120 that packet starts on a beat of antennas 0 to 3, and at the passing seeds 3120
-  and 11120 on a beat of antennas 4 to 7. Whether the fault lies in the stimulus or in the block's
-  handling of a discarded packet is not settled. The test runner takes one seed per test, so these
-  seeds are not in the test list.
 - Each of the four chains of the beamformer and combiner keeps its own copy of the sample skew
   registers, 768 flops per unit where one shared line would need 192, so that a chain is a part with
   no flop of the glue in front of it.
