@@ -34,6 +34,7 @@ module gfh_sect_lane
     // REJECTS AND WRITER STATE
     output logic o_rej_slot,
     output logic o_rej_late,
+    output logic o_rej_late_end,  // at the end of the check pass, UL only
     output logic o_rej_range,
     output logic o_rej_overlap,
     output logic o_rej_full,
@@ -139,6 +140,10 @@ module gfh_sect_lane
   logic                                               seq_first_r;
   logic                                               seq_fresh_r;
   logic                                               busy;
+  logic                                               check_end;
+  logic                                               rec_late;
+  logic                                               commit;
+  logic                                               sect_held;
 
   // OP PIPELINE
   op_t                                                op;
@@ -298,6 +303,16 @@ module gfh_sect_lane
   // The map read port belongs to the lookup in the cycle it reads, and the writer waits.
   assign issue = (state_r == S_CHECK) || ((state_r == S_WRITE) && !(op.map_read && lk2_read_r));
 
+  // COMMIT
+  // A UL section is tested for lateness again where its checks end, because a step can leave it
+  // in the check pass after its first symbol has ended. From the commit until its last write is
+  // readable, the lookups and lists answer for it from the record.
+  assign check_end = (state_r == S_CHECK_WAIT) && pipe_empty;
+  assign rec_late = UL && (rec_r.slot == i_cons_slot) && (rec_r.start_sym < i_open_sym);
+  assign commit = check_end && !overlap_r && !full_r && !rec_late;
+  assign sect_held = commit || (state_r == S_HELD) || (state_r == S_WRITE) ||
+      (state_r == S_WRITE_WAIT);
+
   // WRITER
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -312,7 +327,7 @@ module gfh_sect_lane
         end
         S_CHECK_WAIT: begin
           if (pipe_empty) begin
-            if (overlap_r || full_r) state_r <= S_IDLE;
+            if (overlap_r || full_r || rec_late) state_r <= S_IDLE;
             else if (held_r[buf_r]) state_r <= S_HELD;
             else state_r <= S_WRITE;
           end
@@ -460,17 +475,19 @@ module gfh_sect_lane
   // OUTCOMES
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rej_slot    <= 1'b0;
-      o_rej_late    <= 1'b0;
-      o_rej_range   <= 1'b0;
-      o_rej_overlap <= 1'b0;
-      o_rej_full    <= 1'b0;
+      o_rej_slot     <= 1'b0;
+      o_rej_late     <= 1'b0;
+      o_rej_late_end <= 1'b0;
+      o_rej_range    <= 1'b0;
+      o_rej_overlap  <= 1'b0;
+      o_rej_full     <= 1'b0;
     end else begin
-      o_rej_slot    <= pop && !head_slot_ok;
-      o_rej_late    <= pop && head_slot_ok && head_late;
-      o_rej_range   <= pop && head_slot_ok && !head_late && head_range_bad;
-      o_rej_overlap <= (state_r == S_CHECK_WAIT) && pipe_empty && overlap_r;
-      o_rej_full    <= (state_r == S_CHECK_WAIT) && pipe_empty && !overlap_r && full_r;
+      o_rej_slot     <= pop && !head_slot_ok;
+      o_rej_late     <= pop && head_slot_ok && head_late;
+      o_rej_late_end <= check_end && !overlap_r && !full_r && rec_late;
+      o_rej_range    <= pop && head_slot_ok && !head_late && head_range_bad;
+      o_rej_overlap  <= check_end && overlap_r;
+      o_rej_full     <= check_end && !overlap_r && full_r;
     end
   end
 
@@ -508,20 +525,34 @@ module gfh_sect_lane
   );
 
   // MAP LOOKUP
-  logic [ROW_W-1:0] lk_row;
-  logic             lk_hit;
+  logic [ ROW_W-1:0] lk_row;
+  logic              lk_hit;
+  logic              lk_over;
+  logic              lk2_over_r;
+  logic              lk3_over_r;
+  logic [BEAM_W-1:0] lk3_beam_r;
 
   assign lk_row = row_of(i_lk_slot[0], i_lk_sym);
   assign lk_hit = i_lk_valid && tag_valid_r[i_lk_slot[0]] && (tag_r[i_lk_slot[0]] == i_lk_slot) &&
       row_valid_r[lk_row];
 
+  // The held section's PRBs are answered from its record. The RAM holds the same entry once it is
+  // written, and no other section can own those PRBs.
+  assign lk_over = UL && i_lk_valid && sect_held && (i_lk_slot == rec_r.slot) &&
+      (i_lk_sym >= rec_r.start_sym) && (i_lk_sym <= rec_r.end_sym) &&
+      (i_lk_prb >= rec_r.start_prb) && (i_lk_prb <= rec_r.end_prb);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lk2_read_r <= 1'b0;
       lk3_hit_r  <= 1'b0;
+      lk2_over_r <= 1'b0;
+      lk3_over_r <= 1'b0;
     end else begin
       lk2_read_r <= lk_hit;
       lk3_hit_r  <= lk2_read_r;
+      lk2_over_r <= lk_over;
+      lk3_over_r <= lk2_over_r;
     end
   end
 
@@ -531,9 +562,17 @@ module gfh_sect_lane
       lk2_entry_r <= i_lk_prb[MAP_ENTRY_IDX_W-1:0];
     end
     lk3_entry_r <= lk2_entry_r;
+    lk3_beam_r  <= rec_r.beam_id;
   end
 
-  assign o_lk_entry = lk3_hit_r ? map_rdata[lk3_entry_r] : '0;
+  always_comb begin
+    if (lk3_over_r) begin
+      o_lk_entry.alloc   = 1'b1;
+      o_lk_entry.beam_id = lk3_beam_r;
+    end else begin
+      o_lk_entry = lk3_hit_r ? map_rdata[lk3_entry_r] : '0;
+    end
+  end
 
   // COUNT LOOKUP
   logic [ROW_W-1:0] ls_row;
@@ -552,12 +591,17 @@ module gfh_sect_lane
   // During a hold a request is answered from the held copy when its slot is the held tag, and
   // from the buffer as it stands otherwise.
   if (UL) begin : g_list
-    logic                 list_buf;
-    logic     [ROW_W-1:0] list_row;
-    logic                 list_held;
-    logic                 list_current;
-    logic                 list_hit;
-    ul_sect_t             list_wdata;
+    logic                      list_buf;
+    logic     [     ROW_W-1:0] list_row;
+    logic                      list_held;
+    logic                      list_current;
+    logic                      list_hit;
+    ul_sect_t                  list_wdata;
+    ul_sect_t                  list_rdata;
+    logic     [SECT_CNT_W-1:0] list_base;
+    logic                      list_over;
+    logic                      list_over_entry_r;
+    logic     [     SYM_W-1:0] land_sym_r;  // first symbol not yet listed for the held section
 
     assign list_buf = i_list_slot[0];
     assign list_row = row_of(list_buf, i_list_sym);
@@ -566,6 +610,21 @@ module gfh_sect_lane
         row_valid_r[list_row];
     assign list_hit = i_list_valid && (list_held ? held_rows_r[list_buf][i_list_sym] :
         list_current);
+
+    // HELD SECTION IN THE LISTS
+    // A fresh row shows its count and entry with its valid bit after the last map word, and a row
+    // in use with the first word. Up to then the held section is added to the answer as the entry
+    // at the stored count.
+    always_ff @(posedge i_clk) begin
+      if (start) land_sym_r <= head.start_sym;
+      else if (write_op && (p2_op_r.fresh ? p2_op_r.last : p2_op_r.first)) begin
+        land_sym_r <= land_sym_r + 1'b1;
+      end
+    end
+
+    assign list_base = list_hit ? sect_cnt_r[list_row] : '0;
+    assign list_over = i_list_valid && !list_held && sect_held && (i_list_slot == rec_r.slot) &&
+        (i_list_sym >= land_sym_r) && (i_list_sym <= rec_r.end_sym);
 
     always_comb begin
       list_wdata            = '0;
@@ -585,13 +644,20 @@ module gfh_sect_lane
         .i_wdata(list_wdata),
         .i_re   (list_hit),
         .i_raddr({list_row, i_list_idx}),
-        .o_rdata(o_list_sect)
+        .o_rdata(list_rdata)
     );
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) o_list_count <= '0;
-      else o_list_count <= list_hit ? sect_cnt_r[list_row] : '0;
+      if (!i_rst_n) begin
+        o_list_count      <= '0;
+        list_over_entry_r <= 1'b0;
+      end else begin
+        o_list_count      <= list_base + SECT_CNT_W'(list_over);
+        list_over_entry_r <= list_over && (SECT_CNT_W'(i_list_idx) == list_base);
+      end
     end
+
+    assign o_list_sect = list_over_entry_r ? list_wdata : list_rdata;
   end else begin : g_no_list
     logic unused_list;
 
@@ -601,7 +667,8 @@ module gfh_sect_lane
   end
 
   // UNUSED FIELDS
-  // The slot is carried by the buffer select, and only the UL list stores the section ID.
+  // The DL lane carries the slot in the buffer select alone, and only the UL list stores the
+  // section ID.
   logic unused_fields;
 
   assign unused_fields = ^{
@@ -635,7 +702,7 @@ module gfh_sect_lane
   else $error("gfh_sect_lane: accepted section overlaps its row");
   a_outcome_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_rej_slot, o_rej_late, o_rej_range, o_rej_overlap, o_rej_full}
+      {o_rej_slot, o_rej_late, o_rej_late_end, o_rej_range, o_rej_overlap, o_rej_full}
   ))
   else $error("gfh_sect_lane: two outcomes in one cycle");
   a_sym_range :
@@ -682,6 +749,21 @@ module gfh_sect_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start && head_is_cons |->
       (head.start_sym >= i_open_sym))
   else $error("gfh_sect_lane: section taken for a symbol that play-out has started or passed");
+  // A held section's entry agrees with the map once written there
+  a_held_entry_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lk3_over_r && lk3_hit_r &&
+      map_rdata[lk3_entry_r].alloc |-> (map_rdata[lk3_entry_r].beam_id == lk3_beam_r))
+  else $error("gfh_sect_lane: held section and map disagree");
+
+  if (UL) begin : g_list_check
+    // The record that answers a list request is still the writer's in the answer cycle
+    a_list_record_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_list.list_over_entry_r |-> !$past(
+        start
+    ))
+    else $error("gfh_sect_lane: list answered from a record that was replaced");
+  end
+
   a_start_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> (NPRB_W'(head.end_prb) <
       (head_is_cons ? i_cons_prb : i_next_prb)))

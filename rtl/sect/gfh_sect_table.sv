@@ -311,6 +311,7 @@ module gfh_sect_table
   // Lane s serves stream s, so layer l of carrier c is lane c * NLAYER + l.
   logic        [NSTREAM-1:0]                 lane_rej_slot;
   logic        [NSTREAM-1:0]                 lane_rej_late;
+  logic        [NSTREAM-1:0]                 lane_rej_late_end;
   logic        [NSTREAM-1:0]                 lane_busy;
   logic        [NSTREAM-1:0]                 lane_full;
   logic        [NSTREAM-1:0]                 lane_rej_range;
@@ -325,46 +326,48 @@ module gfh_sect_table
     gfh_sect_lane #(
         .UL(UL)
     ) u_lane (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_push       (push[s]),
-        .i_push_rec   (admit_rec),
-        .o_full       (lane_full[s]),
-        .i_cons_valid (cons_valid_r),
-        .i_cons_slot  (cons_slot_r),
-        .i_cons_next  (cons_next_r),
-        .i_hold       (lane_hold_r[s/NLAYER]),
-        .i_cons_prb   (cons_prb[s]),
-        .i_next_prb   (next_prb[s]),
-        .i_list_hold  (list_hold_r),
-        .i_open_sym   (open_sym_r),
-        .o_rej_slot   (lane_rej_slot[s]),
-        .o_rej_late   (lane_rej_late[s]),
-        .o_rej_range  (lane_rej_range[s]),
-        .o_rej_overlap(lane_rej_overlap[s]),
-        .o_rej_full   (lane_rej_full[s]),
-        .o_busy       (lane_busy[s]),
-        .i_lk_valid   (lk1_valid_r && (lk1_carrier_r == CAR_W'(s / NLAYER))),
-        .i_lk_slot    (lk1_slot_r),
-        .i_lk_sym     (lk1_sym_r),
-        .i_lk_prb     (lk1_prb_r),
-        .o_lk_entry   (lane_lk_entry[s]),
-        .i_ls_valid   (ls1_valid_r && (ls1_carrier_r == CAR_W'(s / NLAYER))),
-        .i_ls_slot    (ls1_slot_r),
-        .i_ls_sym     (ls1_sym_r),
-        .o_ls_alloc   (lane_ls_alloc[s]),
-        .i_list_valid (list1_valid_r[s]),
-        .i_list_slot  (list1_slot_r[s]),
-        .i_list_sym   (list1_sym_r[s]),
-        .i_list_idx   (list1_idx_r[s]),
-        .o_list_sect  (lane_list_sect[s]),
-        .o_list_count (lane_list_count[s])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_push        (push[s]),
+        .i_push_rec    (admit_rec),
+        .o_full        (lane_full[s]),
+        .i_cons_valid  (cons_valid_r),
+        .i_cons_slot   (cons_slot_r),
+        .i_cons_next   (cons_next_r),
+        .i_hold        (lane_hold_r[s/NLAYER]),
+        .i_cons_prb    (cons_prb[s]),
+        .i_next_prb    (next_prb[s]),
+        .i_list_hold   (list_hold_r),
+        .i_open_sym    (open_sym_r),
+        .o_rej_slot    (lane_rej_slot[s]),
+        .o_rej_late    (lane_rej_late[s]),
+        .o_rej_late_end(lane_rej_late_end[s]),
+        .o_rej_range   (lane_rej_range[s]),
+        .o_rej_overlap (lane_rej_overlap[s]),
+        .o_rej_full    (lane_rej_full[s]),
+        .o_busy        (lane_busy[s]),
+        .i_lk_valid    (lk1_valid_r && (lk1_carrier_r == CAR_W'(s / NLAYER))),
+        .i_lk_slot     (lk1_slot_r),
+        .i_lk_sym      (lk1_sym_r),
+        .i_lk_prb      (lk1_prb_r),
+        .o_lk_entry    (lane_lk_entry[s]),
+        .i_ls_valid    (ls1_valid_r && (ls1_carrier_r == CAR_W'(s / NLAYER))),
+        .i_ls_slot     (ls1_slot_r),
+        .i_ls_sym      (ls1_sym_r),
+        .o_ls_alloc    (lane_ls_alloc[s]),
+        .i_list_valid  (list1_valid_r[s]),
+        .i_list_slot   (list1_slot_r[s]),
+        .i_list_sym    (list1_sym_r[s]),
+        .i_list_idx    (list1_idx_r[s]),
+        .o_list_sect   (lane_list_sect[s]),
+        .o_list_count  (lane_list_count[s])
     );
   end
 
   // TAKES
   // A lane takes its head either to reject it, which shows on a reject output the cycle after, or
-  // to start its writer, which shows as the rise of o_busy.
+  // to start its writer, which shows as the rise of o_busy. A late reject at the end of the check
+  // pass follows a start and is no take.
   assign lane_taken = lane_rej_slot | lane_rej_late | lane_rej_range | (lane_busy & ~o_busy);
 
   // LOOKUP RESULTS
@@ -423,7 +426,7 @@ module gfh_sect_table
     rej_full_sum    = '0;
     for (int s = 0; s < NSTREAM; s++) begin
       rej_slot_sum    = rej_slot_sum + LANE_CNT_W'(lane_rej_slot[s]);
-      rej_late_sum    = rej_late_sum + LANE_CNT_W'(lane_rej_late[s]);
+      rej_late_sum    = rej_late_sum + LANE_CNT_W'(lane_rej_late[s] || lane_rej_late_end[s]);
       rej_range_sum   = rej_range_sum + LANE_CNT_W'(lane_rej_range[s]);
       rej_overlap_sum = rej_overlap_sum + LANE_CNT_W'(lane_rej_overlap[s]);
       rej_full_sum    = rej_full_sum + LANE_CNT_W'(lane_rej_full[s]);
@@ -438,7 +441,8 @@ module gfh_sect_table
   end
 
   assign any_reject = admit_rej_slot || admit_rej_late || admit_rej_range || (|lane_rej_slot) ||
-      (|lane_rej_late) || (|lane_rej_range) || (|lane_rej_overlap) || (|lane_rej_full);
+      (|lane_rej_late) || (|lane_rej_late_end) || (|lane_rej_range) || (|lane_rej_overlap) ||
+      (|lane_rej_full);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_busy <= '0;
