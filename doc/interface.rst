@@ -264,12 +264,12 @@ Radio RX delivers uplink symbol n, both carriers, where air(n + 1) is the air ti
 The first beat of carrier 0's packet must come at most 4,096 cycles after the symbol strobe at
 air(n + 1), and carrier 1's packet must follow it in the same symbol period (or, with carrier 0
 disabled, start within those 4,096 cycles). Beats of one carrier-symbol may have idle cycles between
-them, and a packet must hold whole PRBs. ``tuser[7:4]`` must equal the symbol number of n. A packet is discarded and counted once in
-``UL_SYM_DISCARD`` when the block is unlocked, its symbol does not match, it starts outside that timing,
-its carrier is disabled, its symbol index is not ahead of the last one captured, or its first beat
-comes just before a time step (see "Time steps"). Beats that arrive
-while the core is in reset are ignored, and after a reset the first packet taken is the first one that
-starts after an idle cycle or a ``tlast``.
+them, and a packet must hold whole PRBs. ``tuser[7:4]`` must equal the symbol number of n. A packet is
+discarded and counted once in ``UL_SYM_DISCARD`` when the block is unlocked, its symbol does not match,
+it starts outside that timing, its carrier is disabled, its symbol index is not ahead of the last one
+captured on its carrier, or its first beat comes just before a time step (see "Time steps"). Beats
+that arrive while the core is in reset are ignored, and after a reset the first packet taken is the
+first one that starts after an idle cycle or a ``tlast``.
 
 Radio timing
 ~~~~~~~~~~~~
@@ -580,26 +580,30 @@ A slot that enters the UL table through the step needs one cycle to be taken up,
 that slot that is due to leave its queue in cycle N + 2 leaves in N + 3. Its outcome is the one that
 the rule gives for N + 2, and, as for a carrier change, either cycle can be taken as T.
 
-A forward step can also leave a UL section in its record queue after its first symbol has ended,
-when capture may already have started that symbol. The second test therefore also rejects a UL
-section as ``UL_REJ_LATE`` when its slot is the consumer's slot and its first symbol is at or before
-the symbol that ended last, as of cycle T − 2. Such a section makes no packets and is counted once,
-like any other rejected section. Let E be the cycle of the ``o_sym_strobe`` pulse that ends the
-section's first symbol (the pulse of the symbol after it):
+A forward step can also leave a UL section in its record queue, or in its checks, after its first
+symbol has ended, when capture may already have started that symbol. A UL section is therefore
+rejected as ``UL_REJ_LATE`` when its slot is the consumer's slot and its first symbol is at or before
+the symbol that ended last. This late test is made in cycle T, with the time of cycle T − 2, and
+again in the last cycle K of the section's checks, with the time of cycle K − 2, after the overlap
+and full tests. For a section of n symbols K = T + n + 3. A section rejected in K sets
+``IRQ_STATUS.SECT_REJECT`` and makes ``o_irq`` rise in cycle K + 4. A rejected section makes no
+packets and is counted once, like any other rejected section. An accepted section is seen by capture
+and the transmit scheduler from cycle K on, while it is still being written. Let E be the cycle of
+the ``o_sym_strobe`` pulse that ends the section's first symbol (the pulse of the symbol after it):
 
-- T ≥ E + 2: the section is rejected as ``UL_REJ_LATE``.
-- T ≤ E − 64: it is not rejected by this test. It is in the table before capture of its first
-  symbol can start, and its packets carry every PRB it names.
-- E − 63 ≤ T ≤ E + 1: it is not rejected by this test, and it can still be written into the table
-  while capture reads the table for its first symbol. Capture of that symbol then gives no defined
-  result for the section. This needs a forward step, and no test reaches it.
+- T ≥ E + 2: the section is rejected as ``UL_REJ_LATE`` as it leaves its queue.
+- T ≤ E − 16: it is accepted, subject to its other tests, and its packets carry every PRB it names.
+- E − 15 ≤ T ≤ E + 1: it is either rejected as ``UL_REJ_LATE`` at the end of its checks, or
+  accepted and its packets carry every PRB it names. A testbench that does not fix K must accept
+  both. The test in K rejects it when K ≥ E + 2 and accepts it when K ≤ E + 1.
 
-When the step itself moves "now" past the end of the first symbol, there is no such pulse, and the
-test rejects the section from cycle N + 2 on. Its first symbol is then one that capture does not take
-(see "Time steps"), so a section that leaves its queue in cycle N + 1 or earlier is accepted but makes
-no packets and is not counted, as for any carrier-symbol that is not captured. Without a time step a
-section that arrives in its window leaves its queue long before its first symbol ends, and this test
-never rejects it.
+When the step itself moves "now" past the end of the first symbol, there is no such pulse, and both
+tests reject the section from cycle N + 2 on (T ≥ N + 2 or K ≥ N + 2). Its first symbol is then one
+that capture does not take (see "Time steps"), so a section whose checks end in cycle N + 1 or
+earlier is accepted but makes no packets of that symbol and is not counted for it, as for any
+carrier-symbol that is not captured. Its later symbols make packets like those of any accepted
+section. Without a time step a section that arrives in its window is accepted long before its first
+symbol ends, and these tests never reject it.
 
 Play-out head against a queued DL section
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -936,9 +940,9 @@ On a time step every unit finishes the symbol it is playing or capturing.
   contribute zero on radio TX, their received PRBs count in ``UNSCHEDULED`` and not in ``MISSING``,
   and no uplink packets are made for them. A section between the receive checks and the section table
   is tested against the consumer's slot after the step.
-- Capture never captures a symbol index that is not ahead of the last one it captured. A symbol whose
-  next strobe a forward step passes over has no delivery timing, so its radio RX packets are discarded
-  and counted in ``UL_SYM_DISCARD``.
+- Capture never captures a symbol index that is not ahead of the last one it captured on that
+  carrier. A symbol whose next strobe a forward step passes over has no delivery timing, so its radio
+  RX packets are discarded and counted in ``UL_SYM_DISCARD``.
 - A forward step can let capture start carrier-symbol n + 2 of a carrier right after the ``tlast`` of
   its n, while the last PRBs of n are still being combined and compressed (up to 35 cycles after that
   ``tlast``). Those PRBs of n are not written to the capture buffer and are not counted on their own.
@@ -1055,8 +1059,9 @@ Where requests meet
        that leaves in N + 2 or later the slot after it (see "Time step against a queued UL section")
    * - UL section leaving its record queue in cycle T against the ``o_sym_strobe`` pulse in cycle E
        that ends its first symbol
-     - T ≥ E + 2: rejected as ``UL_REJ_LATE``; T ≤ E − 64: sent in full; between: not defined, reached
-       only after a forward step (see "Time step against a queued UL section")
+     - T ≥ E + 2: rejected as ``UL_REJ_LATE``; T ≤ E − 16: sent in full; between: rejected as
+       ``UL_REJ_LATE`` at the end of its checks or sent in full (see "Time step against a queued UL
+       section")
    * - Time step against the first beat of a radio RX packet, with N the first cycle of the stepped
        time
      - N − 4 or earlier: captured with the time before the step, and its packets not yet passed to

@@ -104,8 +104,9 @@ Arrival checks
 
 Every record is judged in a fixed order, and the first test that fails gives the outcome. Tests 2
 to 5 run in ``gfh_sect_admit``, which takes one record a cycle and needs 7 cycles. Test 1 is
-applied in its last stage, and tests 6 to 10 run in the lane when the record leaves its
-queue. Each rejected section adds one to its counter and pulses ``IRQ_SECT_REJECT``.
+applied in its last stage, tests 6 to 8 run in the lane when the record leaves its queue, and
+tests 9 to 11 when its check pass ends. Each rejected section adds one to its counter and pulses
+``IRQ_SECT_REJECT``.
 
 ===== ================================================================== ========================
 Order Test                                                               Outcome
@@ -129,6 +130,8 @@ Order Test                                                               Outcome
       where the stream's layer is off
 9     a PRB of the range already allocated in any of its symbols         ``*_REJ_OVERLAP``
 10    64 sections already in any of its symbols                          ``*_REJ_FULL``
+11    UL only: test 7 again, with ``i_cons_slot`` and ``i_open_sym`` of  ``UL_REJ_LATE``
+      the cycle in which the check pass ends
 ===== ================================================================== ========================
 
 A record that finds its queue full is dropped whatever the later tests would say, and it counts only
@@ -148,8 +151,10 @@ waiting at its head but not the one the writer is working on.
 no path runs from a lane output back into a lane through the glue. A push adds one in the cycle it
 is decided. A take, which the lane shows a cycle later as a reject output or as the rise of
 ``o_busy``, removes one in the cycle it shows, and a take shown in the decision cycle already frees
-its entry for that decision. The count is thus that of the queue in the decision cycle, with the
-pushes still on their way, and the full test is made one cycle before the record reaches its lane.
+its entry for that decision. The lane reports the late reject of test 11 on its own output
+(``o_rej_late_end``), because that record was taken when its writer started. The count is thus that
+of the queue in the decision cycle, with the pushes still on their way, and the full test is made
+one cycle before the record reaches its lane.
 The push and its record are registered together and reach the lane in the cycle after the decision.
 The count register and two flags beside it (count at 128 and at 127) take the push and take of the
 previous cycle from registers, the push being ``o_push``. The full test of the decision cycle is
@@ -208,6 +213,42 @@ included. The last of them is therefore in the table within 2,709 cycles of its 
 lookup of its carrier that meets an edge read. This is the design's bound against the 4,000 cycles
 of the specification. A held buffer adds up to 1,400 cycles after a step (see Held lists).
 
+Held section
+------------
+
+In the UL lane a section is visible to capture and to the transmit scheduler from its commit, the
+cycle in which its check pass ends with no rejection, and not from its writes. After a time step
+the write pass of a long section can still run while capture reads its symbols, and a fresh row
+reads empty until its last map word. From the commit until the lane is idle again (``S_HELD``,
+``S_WRITE`` and ``S_WRITE_WAIT``) the ports answer for the section from its record:
+
+- A lookup of the record's slot whose symbol and PRB lie inside the record's ranges returns
+  ``{1, beam_id}`` of the record in place of the map entry. The compare is made in the lane's
+  input cycle and registered with the lookup, and the beam is registered a stage later, so the
+  output gains one multiplexer. The map holds the same entry once it is written, and the check
+  pass has excluded any other owner of those PRBs, so the answer never changes when the write
+  lands (``a_held_entry_agrees``).
+- A list request of the record's slot for a symbol that is not yet listed gets the stored count
+  plus one, and the index equal to the stored count returns the record's entry. A row in use
+  lists the section with its first map word, and a fresh row with its valid bit after the last
+  word. ``land_sym_r`` follows those writes, so the section is never counted twice. A request
+  answered from a held copy is left as it is.
+
+Every write of the section is readable once ``S_WRITE_WAIT`` ends, so the answers from the record
+end there. The UL instance does not use the count port (``ls``), which has no such answer.
+
+Test 11 relies on a margin between the lane's view of the time and capture. A first beat presented
+in cycle F is mapped with the time base of cycle F, so symbol k is looked up only from a first beat
+in or after the strobe cycle E that ends it. That lookup reaches the lane's input in F + 3 (capture
+input register, ``o_lk_req``, table request register), and the list reads of k follow the capture
+start in F + 4 by the copier's decode. ``i_cons_slot`` and ``i_open_sym`` pass through the capture's
+register and the table's, so the lane sees k as ended from E + 2. A section that passes test 11 is
+therefore committed in E + 1 or earlier, at least two cycles before the first lookup of its first
+symbol. After a step the view moves in N + 2 and lookups in the stepped time reach the lane from
+N + 3. We use the view of the commit cycle, because the margin is there, and its compare (slot
+equality and a 4-bit symbol compare) runs from flops into the writer's next state. The check pass
+of a section taken in cycle T ends in T + S + 3.
+
 Hazards
 -------
 
@@ -227,11 +268,11 @@ Hazards
   ``i_hold`` for all DL lanes until the new head and ``o_cons_slot`` are in place. The lanes report
   ``o_busy`` while they write, and the timeline counts a symbol only when the lanes that were
   writing as it started have finished, and walks passed-over symbols only when no lane writes.
-- A forward step can likewise leave a UL record in its queue after capture of its first symbol
-  may have started. The capture drives ``i_open_sym`` of the UL instance with the symbol after the
-  last ended one, from the same register as ``o_cons_slot``, so test 7 rejects such a record. A UL
-  section written while capture reads its symbol would otherwise have its earlier PRBs combined
-  with another weight row, or be neither sent nor counted.
+- A forward step can likewise leave a UL record in its queue or in its check pass after capture of
+  its first symbol may have started. The capture drives ``i_open_sym`` of the UL instance with the
+  symbol after the last ended one, from the same register as ``o_cons_slot``, so tests 7 and 11
+  reject such a record. A section that passes test 11 is answered from its record while it is
+  written (see Held section).
 - A carrier can shrink or lose a layer for a queued record's slot, so the lane also repeats the
   range test (test 8). ``gfh_sect_table`` registers, for every stream, the size of ``c`` and of
   ``c + 1`` from ``car_cfg_for_slot`` beside the consumer slot registers, as the stream's size in
@@ -253,8 +294,8 @@ Hazards
   costs one take per carrier change. ``a_size_current`` checks that in every other cycle the
   registered sizes equal those of the current ``i_car``, ``a_hold_on_change`` that every change of
   ``i_car`` holds the lanes, and ``a_hold_no_pop`` that no record is taken in a held cycle.
-- Lookups and writes to the same row are not ordered. A lookup during a write pass can see a
-  section on some of its symbols and not yet on others.
+- In the DL lane, lookups and writes to the same row are not ordered. A lookup during a write
+  pass can see a section on some of its symbols and not yet on others.
 
 Read ports
 ----------

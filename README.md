@@ -210,13 +210,14 @@ forward time step (see the known issues). The top level is not laid out.
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
   frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
   fill it.
-- `test:ul_late_long_section` a 14-symbol UL section of 200 PRBs accepted about 15 cycles before
-  a forward step that passes its first symbol makes only some, or none, of its packets of the
-  symbols captured after the step, and with a step that ends its symbol by a strobe 2 cycles later
-  the other sections of that stream lose their packets of the next symbol too, while the C model
-  sends them in full. The interface specification does not say whether a section accepted in that
-  way makes packets of its later symbols, and a lost packet of another section is data loss, so
-  this holds the release. The other late-rule tests queue a one-symbol section instead.
+- `test:ul_late_long_section` expects its 14-symbol UL section to be accepted before the forward
+  step, but at the list seed that section leaves its record queue 12 cycles after N, behind a
+  one-symbol section of its stream that takes 25 cycles to write. The interface specification
+  ("Time step against a queued UL section") rejects it there as `UL_REJ_LATE`, and the block does,
+  so the test's count of its packets does not hold. With the step 40 cycles later the section is
+  accepted 11 cycles before N, and every packet of its stream for the symbol after the step is
+  granted and released by the egress store, but the last of them does not reach MAC TX within the
+  test's wait. Where that frame is lost is not settled.
 - Each of the four chains of the beamformer and combiner keeps its own copy of the sample skew
   registers, 768 flops per unit where one shared line would need 192, so that a chain is a part with
   no flop of the glue in front of it.
