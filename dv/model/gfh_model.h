@@ -366,6 +366,17 @@ int gfh_model_rx_frame(gfh_model_t *m, const uint8_t *frame, int len, uint32_t a
 int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, int start_sym,
                           int num_sym, int section_id, int start_prb, int num_prb, int width,
                           int beam, uint32_t arrival);
+/*
+ * A UL section that leaves its record queue from 63 cycles before the strobe that ends its first
+ * symbol to 1 cycle after it, which only a forward step brings about, is either rejected as late
+ * or accepted whole, and the specification leaves the choice to the block. The caller gives the
+ * model such a section through gfh_model_section_add in time for the capture of its first symbol,
+ * so that the model accepts it, and calls this when the block rejected it instead. The section
+ * then leaves the table, every packet made of it is removed, and UL_REJ_LATE counts it once.
+ * Returns the number of packets removed, or -1 when the table does not hold the section.
+ */
+int gfh_model_ul_late_reject(gfh_model_t *m, int stream, uint32_t slot, int start_sym,
+                             int section_id, int start_prb);
 /* One decompressed DL U-plane PRB. Returns a GFH_UP_ outcome. */
 int gfh_model_uplane_prb(gfh_model_t *m, int stream, uint32_t sym_idx, int prb, uint32_t arrival,
                          const gfh_re_t re[GFH_SC]);

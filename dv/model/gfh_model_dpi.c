@@ -207,6 +207,10 @@ int gfh_dpi_section_add(int dir, int stream, int slot, int start_sym, int num_sy
                                section_id, start_prb, num_prb, width, beam, (uint32_t)arrival);
 }
 
+int gfh_dpi_ul_late_reject(int stream, int slot, int start_sym, int section_id, int start_prb) {
+  return gfh_model_ul_late_reject(state(), stream, (uint32_t)slot, start_sym, section_id, start_prb);
+}
+
 int gfh_dpi_uplane_prb(int stream, int sym_idx, int prb, int arrival, const unsigned int *re) {
   return gfh_model_uplane_prb(state(), stream, (uint32_t)sym_idx, prb, (uint32_t)arrival, re);
 }

@@ -235,6 +235,13 @@ package gfh_model_pkg;
     input int beam,
     input int arrival
   );
+  import "DPI-C" function int gfh_dpi_ul_late_reject(
+    input int stream,
+    input int slot,
+    input int start_sym,
+    input int section_id,
+    input int start_prb
+  );
   import "DPI-C" function int gfh_dpi_uplane_prb(
     input int stream,
     input int sym_idx,

@@ -974,6 +974,48 @@ void gfh_model_ul_remake(gfh_model_t *m, int carrier, uint32_t sym_idx) {
   make_packets(m, cp, 0);
 }
 
+/* UL section of a free outcome that the block rejected, taken back out of the table */
+int gfh_model_ul_late_reject(gfh_model_t *m, int stream, uint32_t slot, int start_sym,
+                             int section_id, int start_prb) {
+  slot_buf_t *b = st_find(&m->st[GFH_UL], slot % GFH_SLOTS);
+  pkt_queue_t *q = queue(m, stream);
+  int found = 0;
+  int removed = 0;
+  int k;
+  int i;
+  int p;
+  if (!b) return -1;
+
+  /* table entries of every symbol */
+  for (k = start_sym; k < GFH_SYM_PER_SLOT; k++) {
+    layer_sym_t *ls = &b->ls[stream][k];
+    for (i = 0; i < ls->nsect; i++)
+      if (ls->list[i].section_id == section_id && ls->list[i].start_prb == start_prb) break;
+    if (i == ls->nsect) {
+      if (k == start_sym) return -1;
+      break;
+    }
+    for (p = start_prb; p < start_prb + ls->list[i].num_prb; p++) ls->alloc[p] = 0;
+    ls->list[i] = ls->list[--ls->nsect];
+    found++;
+  }
+
+  /* packets already made of it */
+  for (i = 0, p = 0; i < q->count; i++) {
+    const ul_pkt_t *pk = &q->pkt[i];
+    if (pk->section_id == section_id && pk->sym / GFH_SYM_PER_SLOT == slot % GFH_SLOTS &&
+        (int)(pk->sym % GFH_SYM_PER_SLOT) >= start_sym &&
+        (int)(pk->sym % GFH_SYM_PER_SLOT) < start_sym + found) {
+      removed++;
+      continue;
+    }
+    q->pkt[p++] = *pk;
+  }
+  q->count = p;
+  count(m, GFH_C_UL_REJ_LATE, 1);
+  return removed;
+}
+
 void gfh_model_ul_flush(gfh_model_t *m) {
   int s;
   int i;

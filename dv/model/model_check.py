@@ -85,6 +85,7 @@ def bind(model):
         "gfh_model_ul_packet_frame": ([PTR, INT, INT, INT, ctypes.POINTER(U8), INT], INT),
         "gfh_model_ul_packet_length": ([PTR, INT, INT], INT),
         "gfh_model_ul_remake": ([PTR, INT, U32], None),
+        "gfh_model_ul_late_reject": ([PTR, INT, U32, INT, INT, INT], INT),
         "gfh_model_cfg_bucket": ([PTR, U32], None),
         "gfh_model_ul_meet_bucket": ([PTR, INT, INT], INT),
         "gfh_model_counter": ([PTR, INT], U32),
@@ -583,6 +584,95 @@ def check_uplink(model, m, c, rng):
         c.eq(f"UL frame {stream}/{index} bytes", bytes(frame[:n]) == expected, True)
 
 
+def capture(model, m, carrier, sym, x):
+    for prb in range(x.shape[0]):
+        for j in range(12):
+            for h in range(2):
+                beat = (prb * 12 + j) * 2 + h
+                words = (U32 * 4)(*[int(pack_re(v.real, v.imag)) for v in x[prb, j, 4 * h : 4 * h + 4]])
+                model.gfh_model_ul_rx_beat(m, carrier, sym, beat, words)
+
+
+def check_ul_late_free(model, m, c, rng):
+    # Sections A (symbols 4 to 13, PRBs 0 to 19), B (5 to 7, PRBs 20 to 24) and C (5 and 6, PRBs 25
+    # to 39) of one stream, with A leaving its queue while capture reads its first symbol, where
+    # the block may accept A whole or reject it late
+    slot, k, width, prbs = 60, 4, 9, 40
+    sections = {"A": (k, 10, 11, 0, 20, 5), "B": (k + 1, 3, 12, 20, 5, 6), "C": (k + 1, 2, 13, 25, 15, 7)}
+    beams = {}
+    for reject in (0, 1):
+        model.gfh_model_reset(m)
+        model.gfh_model_cfg_eth(m, ETHERTYPE, 0, 0, 1, DA, SA)
+        model.gfh_model_cfg_carrier(m, 0, prbs, 1, width, -1)
+        model.gfh_model_cfg_windows(m, 0, 0, 0, OPEN_NS, 0, 20000, 1000)
+        model.gfh_model_set_locked(m, 1)
+        model.gfh_model_cons_slot(m, UL, slot)
+        for beam in (5, 6, 7):
+            beams[beam] = random_cint(rng, 8)
+            for a in range(8):
+                model.gfh_model_weight_write(m, UL, 0, beam, a, int(pack_re(beams[beam][a].real, beams[beam][a].imag)))
+        model.gfh_model_weight_commit(m, UL, slot)
+        model.gfh_model_boundary(m, UL, slot)
+        arrival = (air(model, slot * 14 + k) - 50000) % PERIOD
+        model.gfh_model_ul_time(m, (air(model, slot * 14 + k + 1) - 2) % PERIOD)
+        for name, (first_sym, num_sym, section, first, count, beam) in sections.items():
+            c.eq(f"free late {reject}: section {name}", model.gfh_model_section_add(
+                m, UL, 0, slot, first_sym, num_sym, section, first, count, width, beam, arrival), SECT_ACCEPT)
+        x = random_cint(rng, prbs * 12 * 8).reshape(prbs, 12, 8)
+        c.eq(f"free late {reject}: capture of the first symbol", model.gfh_model_ul_rx_first(m, 0, slot * 14 + k, 10), 1)
+        capture(model, m, 0, slot * 14 + k, x)
+        c.eq(f"free late {reject}: packet of A in its first symbol", model.gfh_model_ul_packets(m, 0), 1)
+        if reject:
+            c.eq("free late: reject of a section not in the table", model.gfh_model_ul_late_reject(m, 0, slot, k, 11, 1), -1)
+            c.eq("free late: packets taken back", model.gfh_model_ul_late_reject(m, 0, slot, k, 11, 0), 1)
+            c.eq("free late: counted once", model.gfh_model_counter(m, C_UL_REJ_LATE), 1)
+            c.eq("free late: PRBs of A free again",
+                 model.gfh_model_section_add(m, UL, 0, slot, 13, 1, 14, 0, 1, width, 5,
+                                             (air(model, slot * 14 + 13) - 50000) % PERIOD), SECT_ACCEPT)
+        else:
+            z = np.array([[ref_beamform(x[p, j], beams[5][:, None])[0] for j in range(12)] for p in range(20)])
+            values = np.stack([z.real, z.imag], axis=-1).reshape(20, 24).astype(np.int64)
+            frame = (U8 * 9216)()
+            n = model.gfh_model_ul_packet_frame(m, 0, 0, 3, frame, 9216)
+            expected = ethernet(header(3, 0, 3, slot, k, 1, 11, 0, 20, width), np_compress(width, values).tobytes())
+            c.eq("free late: A accepted whole, its own beam on its PRBs", bytes(frame[:n]) == expected, True)
+            c.eq("free late: accepted, nothing counted", model.gfh_model_counter(m, C_UL_REJ_LATE), 0)
+        model.gfh_model_ul_rx_first(m, 0, slot * 14 + k + 1, 20000)
+        capture(model, m, 0, slot * 14 + k + 1, random_cint(rng, prbs * 12 * 8).reshape(prbs, 12, 8))
+        c.eq(f"free late {reject}: packets of the next symbol", model.gfh_model_ul_packets(m, 0), 2 if reject else 4)
+
+
+def check_ul_step_past(model, m, c, rng):
+    # A section accepted before a step that passes over its first symbol makes packets of its later
+    # symbols only, and the passed-over symbol counts nowhere
+    slot, k = 70, 3
+    model.gfh_model_reset(m)
+    model.gfh_model_cfg_eth(m, ETHERTYPE, 0, 0, 1, DA, SA)
+    model.gfh_model_cfg_carrier(m, 0, 20, 1, 9, -1)
+    model.gfh_model_cfg_windows(m, 0, 0, 0, OPEN_NS, 0, 20000, 1000)
+    model.gfh_model_set_locked(m, 1)
+    model.gfh_model_ul_time(m, air(model, (slot - 1) * 14 + 12))
+    arrival = (air(model, slot * 14 + k) - 50000) % PERIOD
+    c.eq("step past: section", model.gfh_model_section_add(m, UL, 0, slot, k, 4, 21, 0, 20, 9, 5, arrival), SECT_ACCEPT)
+    model.gfh_model_ul_step(m, 1000)
+    model.gfh_model_ul_time(m, (air(model, slot * 14 + k + 1) + 2000) % PERIOD)
+    for sym in (k + 1, k + 2):
+        c.eq(f"step past: capture of symbol {sym}", model.gfh_model_ul_rx_first(m, 0, slot * 14 + sym, 1000 + sym), 1)
+        capture(model, m, 0, slot * 14 + sym, random_cint(rng, 20 * 12 * 8).reshape(20, 12, 8))
+    c.eq("step past: packets of the captured symbols only",
+         [packet_symbol(model, m, 0, i) for i in range(model.gfh_model_ul_packets(m, 0))],
+         [slot * 14 + k + 1, slot * 14 + k + 2])
+    c.eq("step past: nothing counted", [model.gfh_model_counter(m, i) for i in (C_UL_REJ_LATE, C_UL_SYM_DISCARD)], [0, 0])
+
+
+def packet_symbol(model, m, stream, index):
+    sym, deadline = U32(), U32()
+    fields = [INT() for _ in range(4)]
+    model.gfh_model_ul_packet_info(m, stream, index, ctypes.byref(sym), *[ctypes.byref(f) for f in fields],
+                                   ctypes.byref(deadline))
+    return sym.value
+
+
 def packet_flushed(model, m, stream, index):
     sym, deadline = U32(), U32()
     fields = [INT() for _ in range(4)]
@@ -894,6 +984,8 @@ def main():
         check_ul_bucket(model, m, c, rng)
         check_ul_vlan(model, m, c, rng)
         check_ul_step_window(model, m, c)
+        check_ul_late_free(model, m, c, rng)
+        check_ul_step_past(model, m, c, rng)
         check_replay_disabled(model, m, c)
         check_config(model, c)
     for text in c.failures:
