@@ -605,6 +605,18 @@ Tests
        packets of every symbol captured after the step, as the C model does. It fails and is a
        listed known issue.
      - interface specification "Time step against a queued UL section", "Time steps"
+   * - ``ul_late_written_in_capture``
+     - Carrier 0 at 240 to 273 PRBs, 1 layer and 8 to 12 bits, MTU 9,000, a 25,000 Mb/s shaper
+       with a 65,535-byte bucket and ``WIN_UL_CLOSE`` 0. On stream 0 of slot s, section B
+       (symbols k + 1 to k + 3, PRBs 200 to 229) arrives a symbol ahead of section A (symbols k to
+       13, PRBs 0 to 199), and section C (symbols k + 1 and k + 2, PRBs 230 up) follows A back to
+       back. A PPS edge 12 to 29 cycles after the last MAC beat of A steps time forward so that
+       "now" in N is air(s, k + 1) - 2, the strobe that ends k comes in E = N + 2, and radio RX
+       presents k 5 to 12 cycles after E. Eight rounds sweep k from 4 to 7, the carrier, the PPS
+       offset and the radio RX offset. A must be rejected as ``UL_REJ_LATE`` and make no packets,
+       or be accepted and leave every packet exact. The test prints the outcome of each round,
+       and every frame is checked against the model, B, C and the later symbols of A included.
+     - interface specification "Time step against a queued UL section" (late test)
    * - ``ul_step_double_hold``
      - Carrier 0 at 64 PRBs, 4 layers and 9 bits. Symbol (x, 13) has 64 one-PRB sections per layer.
        A forward step lands in symbol 1 of slot y with N1 40 cycles after the symbol's first beat,

@@ -371,9 +371,8 @@ module gfh_tb_env;
 
   // COUNTER CHECKS
   // Every counter the model predicts, read through APB and compared
-  task automatic check_model_counters(string where);
+  task automatic model_counters_wrong(output string wrong);
     longint value;
-    string  wrong;
     /*verilator no_inline_task*/
     wrong = "";
     for (int i = 0; i < NCNT; i++) begin
@@ -382,6 +381,12 @@ module gfh_tb_env;
       if (value != longint'(gfh_dpi_counter(i)))
         wrong = {wrong, $sformatf(" counter %0d is %0d, model %0d;", i, value, gfh_dpi_counter(i))};
     end
+  endtask
+
+  task automatic check_model_counters(string where);
+    string wrong;
+    /*verilator no_inline_task*/
+    model_counters_wrong(wrong);
     if (wrong != "") tb_fail({where, ":", wrong});
   endtask
 

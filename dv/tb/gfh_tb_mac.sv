@@ -232,6 +232,8 @@ module gfh_tb_mac
   int tx_skipped_flushed[NSTREAM];  // packets a step flushed that a later frame passed over
   int tx_sent[NSTREAM];
   bit tx_check_model = 1;
+  bit tx_collect;  // faults of the model checks go to tx_faults and the run goes on
+  string tx_faults;
   int tx_late_frames;
   int tx_jumbo_frames;
   int tx_sent_flushed;
@@ -444,6 +446,12 @@ module gfh_tb_mac
     tx_last_sym = -1;
   endfunction
 
+  function automatic void tx_fail(string reason);
+    /*verilator no_inline_task*/
+    if (tx_collect) tx_faults = {tx_faults, "\n  ", reason};
+    else tb_fail(reason);
+  endfunction
+
   function automatic void tx_frame_done(bytes_t frame);
     byte unsigned buffer[M_FRAME_BYTES];
     byte unsigned expected[M_FRAME_BYTES];
@@ -477,7 +485,7 @@ module gfh_tb_mac
 
     // Sequence IDs
     if (int'(hdr.seq_id) != tx_seq_next[stream])
-      tb_fail($sformatf(
+      tx_fail($sformatf(
               "stream %0d sequence ID %0d, expected %0d", stream, hdr.seq_id, tx_seq_next[stream]));
     tx_seq_next[stream] = (tx_seq_next[stream] + 1) % 256;
     tx_sent[stream]++;
@@ -490,7 +498,7 @@ module gfh_tb_mac
     // Every packet of symbol n can be sent before any of n + 1, whose deadline is later, so no
     // frame may follow one of a later symbol. Capture only moves forward, also across time steps.
     if (tx_last_sym >= 0 && sym_wrap(sym_idx - tx_last_sym) >= NSYM / 2)
-      tb_fail($sformatf(
+      tx_fail($sformatf(
               "stream %0d frame of symbol %0d left after a frame of symbol %0d",
               stream,
               sym_idx,
@@ -498,31 +506,38 @@ module gfh_tb_mac
               ));
     tx_last_sym = sym_idx;
     index = gfh_dpi_ul_find(stream, sym_idx, int'(hdr.section_id), int'(hdr.start_prb));
-    if (index < 0)
-      tb_fail($sformatf(
+    if (index < 0) begin
+      tx_fail($sformatf(
               "stream %0d sent a packet the model does not have: sym %0d section %0d prb %0d",
               stream,
               sym_idx,
               hdr.section_id,
               hdr.start_prb
               ));
-    if (index < tx_next_index[stream])
-      tb_fail($sformatf(
+      return;
+    end
+    if (index < tx_next_index[stream]) begin
+      tx_fail($sformatf(
               "stream %0d packet %0d sent again or out of order (next %0d)",
               stream,
               index,
               tx_next_index[stream]
               ));
+      return;
+    end
     for (int k = tx_next_index[stream]; k < index; k++) begin
       info = gfh_dpi_ul_packet_info(stream, k, e_sym, e_sect, e_start, e_num, e_width, e_deadline);
       if (info == M_PKT_QUEUED) tx_skipped[stream]++;
       else if (info == M_PKT_FLUSHED) tx_skipped_flushed[stream]++;
+      if (info == M_PKT_QUEUED && tx_collect)
+        tx_fail($sformatf("stream %0d packet %0d (symbol %0d, section %0d, PRB %0d+%0d) never sent",
+                          stream, k, e_sym, e_sect, e_start, e_num));
     end
     tx_next_index[stream] = index + 1;
     info =
         gfh_dpi_ul_packet_info(stream, index, e_sym, e_sect, e_start, e_num, e_width, e_deadline);
     if (info == M_PKT_OVERSIZE)
-      tb_fail($sformatf(
+      tx_fail($sformatf(
               "stream %0d sent packet %0d, whose %0d-byte frame the model dropped as larger than the bucket",
               stream,
               index,
@@ -536,11 +551,15 @@ module gfh_tb_mac
               ));
     end
     exp_len = gfh_dpi_ul_packet_frame(stream, index, int'(hdr.seq_id), expected);
-    if (exp_len < 0)
-      tb_fail($sformatf("stream %0d packet %0d sent before the model captured it", stream, index));
-    if (exp_len != frame.size())
-      tb_fail($sformatf(
+    if (exp_len < 0) begin
+      tx_fail($sformatf("stream %0d packet %0d sent before the model captured it", stream, index));
+      return;
+    end
+    if (exp_len != frame.size()) begin
+      tx_fail($sformatf(
               "stream %0d packet %0d: %0d bytes, model %0d", stream, index, frame.size(), exp_len));
+      return;
+    end
     for (int i = 0; i < exp_len; i++) begin
       if (expected[i] != frame[i]) begin
         int wrong;
@@ -550,7 +569,7 @@ module gfh_tb_mac
           model_bytes.push_back(expected[k]);
           if (expected[k] != frame[k]) wrong++;
         end
-        tb_fail($sformatf(
+        tx_fail($sformatf(
                 {
                   "stream %0d packet %0d (symbol %0d, PRB %0d+%0d): %0d of %0d bytes differ, ",
                   "first at byte %0d; sent %s, model %s"
@@ -570,6 +589,7 @@ module gfh_tb_mac
                     model_bytes, i, 16
                 )
                 ));
+        break;
       end
     end
 
@@ -582,7 +602,7 @@ module gfh_tb_mac
                        done_cyc: cyc_now(), deadline: e_deadline});
     if (late > 0) begin
       tx_late_frames++;
-      tb_fail($sformatf(
+      tx_fail($sformatf(
               "stream %0d packet %0d left %0d cycles after its deadline", stream, index, late));
     end
   endfunction

@@ -49,15 +49,16 @@ module gfh_tb_tests_ul_late;
   string failures;
 
   // COMMON STEPS
-  task automatic setup(int x);
+  task automatic setup(int x, int prb = 273, int layers = LAYERS, int width = WIDTH,
+                       int rate = 20000, int bucket = 18000, bit jumbo_mtu = 0);
     /*verilator no_inline_task*/
     tb_top.u_env.power_on();
-    tb_top.u_env.cfg_carrier(0, 273, LAYERS, WIDTH);
+    tb_top.u_env.cfg_carrier(0, prb, layers, width);
     tb_top.u_env.cfg_win_dl(125000, 40000, PLAYOUT_NS);
     tb_top.u_env.cfg_win_ul(UL_OPEN_MAX_NS, 0, 30000, 2000);
-    tb_top.u_env.cfg_shaper(20000, 18000);
-    tb_top.u_env.cfg_mtu(0);
-    for (int l = 0; l < LAYERS; l++) tb_top.u_env.weight_row_random(M_UL, 0, beams[l]);
+    tb_top.u_env.cfg_shaper(rate, bucket);
+    tb_top.u_env.cfg_mtu(jumbo_mtu);
+    for (int l = 0; l < NLAYER; l++) tb_top.u_env.weight_row_random(M_UL, 0, beams[l]);
     tb_top.u_env.commit(M_UL, x);
     tb_top.u_env.reg_write(A_IRQ_ENABLE, 32'(1) << IRQ_SECT_REJECT);
     tb_top.u_phy.ul_active = 0;

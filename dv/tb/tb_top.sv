@@ -221,6 +221,7 @@ module tb_top;
   gfh_tb_tests_ul_step_overlap u_tests_ul_step_overlap ();
   gfh_tb_tests_ul_late u_tests_ul_late ();
   gfh_tb_tests_ul_edges u_tests_ul_edges ();
+  gfh_tb_tests_ul_late_capture u_tests_ul_late_capture ();
 `ifdef GFH_COVERAGE
   gfh_tb_cover u_cover ();
 `endif
@@ -388,6 +389,7 @@ module tb_top;
       "ul_late_after_strobe": u_tests_ul_late.ul_late_after_strobe();
       "ul_late_step_past": u_tests_ul_late.ul_late_step_past();
       "ul_late_long_section": u_tests_ul_late.ul_late_long_section();
+      "ul_late_written_in_capture": u_tests_ul_late_capture.ul_late_written_in_capture();
       "sect_queue_full_lanes": u_tests_sect_timing.sect_queue_full_lanes();
       "dl_head_pop_race": u_tests_sect_timing.dl_head_pop_race();
       "car_slot_edge": u_tests_sect_timing.car_slot_edge();
