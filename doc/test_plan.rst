@@ -613,9 +613,10 @@ Tests
        back. A PPS edge 12 to 29 cycles after the last MAC beat of A steps time forward so that
        "now" in N is air(s, k + 1) - 2, the strobe that ends k comes in E = N + 2, and radio RX
        presents k 5 to 12 cycles after E. Eight rounds sweep k from 4 to 7, the carrier, the PPS
-       offset and the radio RX offset. A must be rejected as ``UL_REJ_LATE`` and make no packets,
-       or be accepted and leave every packet exact. The test prints the outcome of each round,
-       and every frame is checked against the model, B, C and the later symbols of A included.
+       offset and the radio RX offset. A must be rejected as ``UL_REJ_LATE`` in E + 2 or later
+       (4 cycles before ``o_irq`` rises) and make no packets, or be accepted and leave every packet
+       exact. The test prints the outcome of each round, and every frame is checked against the
+       model, B, C and the later symbols of A included.
      - interface specification "Time step against a queued UL section" (late test)
    * - ``ul_step_double_hold``
      - Carrier 0 at 64 PRBs, 4 layers and 9 bits. Symbol (x, 13) has 64 one-PRB sections per layer.

@@ -367,13 +367,14 @@ int gfh_model_section_add(gfh_model_t *m, int dir, int stream, uint32_t slot, in
                           int num_sym, int section_id, int start_prb, int num_prb, int width,
                           int beam, uint32_t arrival);
 /*
- * A UL section that leaves its record queue from 63 cycles before the strobe that ends its first
+ * A UL section that leaves its record queue from 15 cycles before the strobe that ends its first
  * symbol to 1 cycle after it, which only a forward step brings about, is either rejected as late
- * or accepted whole, and the specification leaves the choice to the block. The caller gives the
- * model such a section through gfh_model_section_add in time for the capture of its first symbol,
- * so that the model accepts it, and calls this when the block rejected it instead. The section
- * then leaves the table, every packet made of it is removed, and UL_REJ_LATE counts it once.
- * Returns the number of packets removed, or -1 when the table does not hold the section.
+ * at the end of its checks or accepted whole, and which depends on where its checks end. The
+ * caller gives the model such a section through gfh_model_section_add in time for the capture of
+ * its first symbol, so that the model accepts it, and calls this when the block rejected it
+ * instead. The section then leaves the table, every packet made of it is removed, and UL_REJ_LATE
+ * counts it once. Returns the number of packets removed, or -1 when the table does not hold the
+ * section.
  */
 int gfh_model_ul_late_reject(gfh_model_t *m, int stream, uint32_t slot, int start_sym,
                              int section_id, int start_prb);

@@ -11,7 +11,7 @@ module gfh_tb_tests_ul_late_capture;
   localparam int ROUNDS = 8;
   localparam int DECIDE_AFTER = 400;  // cycles after E at which the outcome of A is read
   localparam int SENT_WAIT = 6000;
-  localparam int FREE_FIRST = -63;  // earliest T - E of a late reject
+  localparam int LATE_FIRST = 2;  // earliest cycle after E of a late reject, at T or at K
   localparam int PLAY_GUARD = 500;  // N at least this long before the next play-out start
 
   // Sections of stream 0 in slot s. A starts in symbol k and runs to the end of the slot, B and C
@@ -49,8 +49,9 @@ module gfh_tb_tests_ul_late_capture;
   // symbol k + 3 of slot s - 1, and a PPS edge arrival cycles after the last MAC beat of A steps
   // time forward so that "now" in N is air(s, k + 1) - 2. The strobe that ends symbol k comes in
   // E = N + 2, and radio RX presents that symbol rx cycles later and goes on to symbol k + 3. A
-  // leaves its queue near E, where it may be rejected late or accepted whole. The model takes A
-  // and C before capture starts and is told of a reject of A from UL_REJ_LATE.
+  // leaves its queue near E, where it may be rejected late or accepted whole. A reject in T or at
+  // the end of its checks makes o_irq rise 4 cycles later, and either must come at E + 2 or later.
+  // The model takes A and C before capture starts and is told of a reject of A from UL_REJ_LATE.
   task automatic round(int index, int s, int k, int arrival, int rx);
     int width;
     int prb;
@@ -194,8 +195,8 @@ module gfh_tb_tests_ul_late_capture;
       wrong = {wrong, $sformatf(" UL_REJ_LATE +%0d;", late_after - late_before)};
     if (reject && !rose) wrong = {wrong, " A rejected with no rise of o_irq;"};
     if (!reject && rose) wrong = {wrong, " o_irq rose with no reject;"};
-    if (reject && rose && tb_top.u_irq_rise.rise_cyc - 4 - e_cyc < FREE_FIRST)
-      wrong = {wrong, $sformatf(" A rejected late with T %0d cycles after E;",
+    if (reject && rose && tb_top.u_irq_rise.rise_cyc - 4 - e_cyc < LATE_FIRST)
+      wrong = {wrong, $sformatf(" A rejected late in cycle E + %0d;",
                                 tb_top.u_irq_rise.rise_cyc - 4 - e_cyc)};
     for (int d = 0; d <= 3; d++) begin
       expected = reject ? 0 : packets_of(A_PRBS, width);
@@ -214,7 +215,7 @@ module gfh_tb_tests_ul_late_capture;
                                   tb_top.u_mac.tx_skipped[l] - skipped[l])};
     if (tb_top.u_mac.tx_faults != "")
       wrong = {wrong, " egress frames against the model:", tb_top.u_mac.tx_faults};
-    outcome = reject ? $sformatf("A rejected late, T %0d cycles after E",
+    outcome = reject ? $sformatf("A rejected late in cycle E + %0d",
                                  tb_top.u_irq_rise.rise_cyc - 4 - e_cyc) : "A accepted";
     outcomes = {outcomes, "\n  ", what, ": ", outcome, wrong == "" ? "" : ", wrong"};
     tb_info({what, ": ", outcome, wrong == "" ? "" : {", wrong:", wrong}});
