@@ -406,7 +406,43 @@ shows that the behaviour holds.
        makes only some or none of its packets of the symbols captured after the step, and other
        sections of its stream can lose their packets of the next symbol.
      - high
-     - None yet. The specification does not say what such a section makes, and the loss of other
-       sections' packets needs a change of the capture's hold of the UL lists. Listed as a known
-       issue, and it holds the release.
+     - Partly. A section accepted before the step is now answered to capture from its commit (row
+       below), and every frame that the block makes in the test's rounds reaches MAC TX whole. The
+       block still counts one ``UL_REJ_LATE`` more than the C model, and whether the test's cycle T
+       or the block's late test is at fault is not settled.
      - ``ul_late_long_section`` (fails, listed)
+   * - A forward step left a UL section in its record queue or check pass until capture had
+       started its first symbol, in the window that the specification had left open. It was written
+       while capture looked up its PRBs and the transmit scheduler copied its lists, so packets
+       left with the weight row of another PRB, or not at all and uncounted.
+     - high
+     - The UL lane repeats the late test in the cycle in which the section's checks end. A section
+       that passes is answered to the map lookups and list reads from the writer's record from
+       that cycle until its last write is readable.
+     - ``ul_late_written_in_capture``, ``ul_late_after_strobe``, ``ul_late_step_past``
+   * - ``WIN_UL_OPEN`` at its largest accepted value (285,280 cycles) opened the window of symbol 0
+       of slot s while the last ended symbol was still in slot s − 2, so sections arriving in the
+       first 320 cycles were rejected as ``UL_REJ_SLOT``.
+     - medium
+     - The limit is 284,960 cycles (307,200 − 22,240), the slot minus the long first symbol.
+     - ``ul_open_max_edge``, ``regs``, ``csr_random``
+   * - After a core reset in mid radio RX packet the beat counters ran on the ignored beats, so the
+       rest of the packet after the idle cycle got no capture decision and no count, and its beats
+       reached the combiner out of pairs.
+     - medium
+     - The beat counters hold until the stream is synced, and only captured beats reach the
+       combiner.
+     - ``ul_reset_mid_rx``, ``probe_reset_mix`` (seeds 4120 to 10120 by hand)
+   * - The reduced layout build reset both carriers to 4 layers, above its two, so every
+       configuration write of that build failed with reason RANGE.
+     - medium
+     - ``CAR_CFG`` resets the layer field to the build's layer count.
+     - ``regs_reduced``
+   * - The asynchronous clock group removed the Gray pointers and FIFO storage of both crossings
+       from timing with nothing else bounding them, the core period was 1,628 ps (614.25 MHz), and
+       the timing checks took setup only at the slow corner and hold only at the fast one.
+     - medium
+     - Each crossing takes a maximum and a minimum delay on its data path ("Synthesis and timing",
+       "Clock crossings"), the core period is 1,627.604 ps, and every check takes setup and hold at
+       both corners.
+     - ``make synth``, ``make pnr`` (the layout check)

@@ -186,13 +186,22 @@ forward time step (see the known issues). The top level is not laid out.
   routing at the list request and hold inputs of its lanes, which fan out from the ports across the
   lane grid in one cycle. The UL table registers its list request per lane, and the DL glue needs
   the same.
-- `make sta-top` and the X check have not run on the section-table netlists of commit 5a15c3e,
-  whose arrival checks changed after commit e09af04. Both tables meet setup in `make synth` on that
-  commit and pass `dl_basic` and `ul_basic` as netlists.
+- `make synth`, `make sta-top` and `make gate` have not been run at the 1,627.604 ps period, with the
+  crossing bounds and the checks at both corners, or on the RTL of the UL section table, the UL
+  capture and the CSR block as it is now. Their figures under "Measured results" are from the
+  former 1,628 ps period, with setup taken at the slow corner and hold at the fast corner only.
+- The functional testbench clocks the core at 1,628 ps, because its time unit is 1 ps. The ratio of
+  the two clocks is then 0.02% off, which the line-rate and deadline figures of the tests carry.
+- The crossing FIFO relies on its peer's reset flag arriving no later than the pointer jump of that
+  reset, and the flag has one register of lead over the pointer. By reading, a flag that resolves
+  late in its synchronizer and also meets the pointer one read edge early could leave the read side
+  open for one cycle and pop a stale word. The flags are single-bit synchronizers on a false path, so
+  no constraint bounds this. It has no test.
 - The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
   whole netlist did not build here. Verilator's hierarchical build passed 8.7 GB in its first step,
   and a flat build stopped in module inlining at 9.9 GB ("Gate-level simulation").
-- The reduced layout sizes are checked by lint and elaboration only, not by simulation.
+- The reduced layout sizes are checked by lint and elaboration, and only the CSR block is simulated
+  at them (`regs_reduced`). The top level and the other units are not.
 - No test makes a UL section meet a capture whose configuration it does not fit, because the
   interface specification allows no sequence at the ports that does. The C model's drop of such a
   section (`TX_DROP_GRANT`) is checked by the model self-check alone, and the RTL rule by its
@@ -210,14 +219,12 @@ forward time step (see the known issues). The top level is not laid out.
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
   frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
   fill it.
-- `test:ul_late_long_section` expects its 14-symbol UL section to be accepted before the forward
-  step, but at the list seed that section leaves its record queue 12 cycles after N, behind a
-  one-symbol section of its stream that takes 25 cycles to write. The interface specification
-  ("Time step against a queued UL section") rejects it there as `UL_REJ_LATE`, and the block does,
-  so the test's count of its packets does not hold. With the step 40 cycles later the section is
-  accepted 11 cycles before N, and every packet of its stream for the symbol after the step is
-  granted and released by the egress store, but the last of them does not reach MAC TX within the
-  test's wait. Where that frame is lost is not settled.
+- `test:ul_late_long_section` the block counts one `UL_REJ_LATE` more than the C model, so packets
+  that the model expects are not sent. Which section the block rejects, and whether the test's cycle
+  T (read from the `o_irq` rise of an overlap) or the block's late test is at fault, is not settled,
+  so this holds the release. The test's wait for unsent packets also names the wrong packet when a
+  packet of its stream was passed over, because it starts its scan at the next index minus the count
+  of passed-over packets.
 - Each of the four chains of the beamformer and combiner keeps its own copy of the sample skew
   registers, 768 flops per unit where one shared line would need 192, so that a chain is a part with
   no flop of the glue in front of it.
