@@ -255,7 +255,7 @@ carrier (j = 12 × PRB + subcarrier in PRB) is two beats, antennas 0 to 3 and th
 ``tuser[3:1]`` alternates between 0 and 4. In every symbol period carrier 0 comes first, then carrier 1.
 A disabled carrier has no packet.
 
-Radio TX starts the packets of symbol n at its play-out start, air time − playout, and must finish
+Radio TX carries the packets of symbol n from its play-out start (see "Play-out") and must finish
 them by air time − 5 us. ``tvalid`` stays high from the first to the last beat of a packet unless the
 PHY holds ``tready`` low. A packet that is not finished by its deadline still completes, with
 ``tlast``, and is counted as an underrun.
@@ -983,8 +983,8 @@ Play-out across a step
 
 With N the first cycle of the stepped time, as above, the old symbols are those that play-out started
 before cycle N. They are the symbol being read then and any whose packets are still on radio TX. A
-symbol is started 4 cycles after "now" reaches its play-out start, or later if it waits for the one
-before it, so a symbol whose start falls in the last 8 cycles before N may or may not be old. E is the
+symbol starts as given under "Play-out", so a symbol whose start falls in the last 8 cycles before N
+may or may not be old. E is the
 cycle in which the PHY takes the last ``tlast`` of the old symbols, or N when none of their packets is
 still open in N.
 
