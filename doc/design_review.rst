@@ -406,11 +406,11 @@ shows that the behaviour holds.
        makes only some or none of its packets of the symbols captured after the step, and other
        sections of its stream can lose their packets of the next symbol.
      - high
-     - Partly. A section accepted before the step is now answered to capture from its commit (row
-       below), and every frame that the block makes in the test's rounds reaches MAC TX whole. The
-       block still counts one ``UL_REJ_LATE`` more than the C model, and whether the test's cycle T
-       or the block's late test is at fault is not settled.
-     - ``ul_late_long_section`` (fails, listed)
+     - A section accepted before the step is answered to capture from its commit (row below). The
+       test does not reach the case: its 14-symbol section leaves its queue after N + 1 and is
+       rejected as ``UL_REJ_LATE``, as the specification requires, and its overlap section arrives
+       outside its window.
+     - ``ul_late_long_section`` (fails on its stimulus, listed)
    * - A forward step left a UL section in its record queue or check pass until capture had
        started its first symbol, in the window that the specification had left open. It was written
        while capture looked up its PRBs and the transmit scheduler copied its lists, so packets

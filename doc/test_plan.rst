@@ -602,8 +602,9 @@ Tests
      - The first round of ``ul_late_step_past`` and one with "now" in N 2 cycles before the end of
        m, with the section over PRBs 0 to 199 taking all 14 symbols of the slot and its overlap in
        symbol 13. That section is meant to be accepted about 15 cycles before N and must then make
-       its packets of every symbol captured after the step, as the C model does. It fails, with
-       one ``UL_REJ_LATE`` more than the model, and is a listed known issue.
+       its packets of every symbol captured after the step, as the C model does. It fails on its
+       stimulus (the section leaves its queue after N + 1 and its overlap arrives outside its
+       window) and is a listed known issue.
      - interface specification "Time step against a queued UL section", "Time steps"
    * - ``ul_late_written_in_capture``
      - Carrier 0 at 240 to 273 PRBs, 1 layer and 8 to 12 bits, MTU 9,000, a 25,000 Mb/s shaper
