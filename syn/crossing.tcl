@@ -74,3 +74,28 @@ proc crossing_check { channel } {
   }
   return [lappend result [array size open]]
 }
+
+# CLOCK PATHS
+# The search gives the worst path of each path group. The crossing paths form a group of their
+# own and are reported apart, so the figures of a clock leave them out.
+proc clock_paths { args } {
+  set paths {}
+  foreach path [find_timing_paths {*}$args] {
+    if { ![$path is_path_delay] } {
+      lappend paths $path
+    }
+  }
+  return $paths
+}
+
+# Worst slack of the clock paths that a search finds, empty when it finds none
+proc clock_worst { args } {
+  set slack ""
+  foreach path [clock_paths {*}$args] {
+    set value [get_property $path slack]
+    if { $slack eq "" || $value < $slack } {
+      set slack $value
+    }
+  }
+  return $slack
+}

@@ -173,29 +173,6 @@ foreach name {VDD VSS} {
 read_spef $results_dir/6_final.spef
 set_propagated_clock [all_clocks]
 
-# The search gives the worst path of each path group. The crossing paths form a group of their
-# own and are reported apart, so the figures of a clock leave them out.
-proc clock_paths { args } {
-  set paths {}
-  foreach path [find_timing_paths {*}$args] {
-    if { ![$path is_path_delay] } {
-      lappend paths $path
-    }
-  }
-  return $paths
-}
-
-proc worst { args } {
-  set slack ""
-  foreach path [clock_paths {*}$args] {
-    set value [get_property $path slack]
-    if { $slack eq "" || $value < $slack } {
-      set slack $value
-    }
-  }
-  return $slack
-}
-
 proc failing { args } {
   set total 0.0
   set count 0
@@ -216,7 +193,7 @@ foreach clock [all_clocks] {
   set line $name
   foreach {check delay} {setup max hold min} {
     foreach corner {WC BC} {
-      set slack [worst -path_delay $delay -corner $corner -to $clock]
+      set slack [clock_worst -path_delay $delay -corner $corner -to $clock]
       if { $slack eq "" } {
         fail "no timed $check path to $name at $corner"
       }
@@ -240,7 +217,7 @@ foreach port [get_ports -quiet *rst_n] {
   set line [get_full_name $port]
   foreach {check delay} {setup max hold min} {
     foreach corner {WC BC} {
-      set slack [worst -path_delay $delay -corner $corner -from $port]
+      set slack [clock_worst -path_delay $delay -corner $corner -from $port]
       append line " $check $corner worst [expr { $slack eq "" ? "none" : [format %.1f $slack] }]"
     }
   }

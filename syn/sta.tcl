@@ -13,30 +13,12 @@ set paths_file $::env(REPORTS_DIR)/synth_paths.txt
 set fields {fanout cap slew}
 puts $summary "buffered [llength [get_cells *]] cells"
 
-# The search gives the worst path of each path group. The crossing paths form a group of their
-# own and are reported apart, so the figures of a clock leave them out.
-proc clock_paths { args } {
-  set paths {}
-  foreach path [find_timing_paths {*}$args] {
-    if { ![$path is_path_delay] } {
-      lappend paths $path
-    }
-  }
-  return $paths
-}
-
 proc endpoint_count { args } {
   return [llength [clock_paths {*}$args -group_path_count 100000 -endpoint_path_count 1]]
 }
 
 proc worst_slack_of { args } {
-  set slack ""
-  foreach path [clock_paths {*}$args] {
-    set value [get_property $path slack]
-    if { $slack eq "" || $value < $slack } {
-      set slack $value
-    }
-  }
+  set slack [clock_worst {*}$args]
   return [expr { $slack eq "" ? "none" : [format %.1f $slack] }]
 }
 
