@@ -434,6 +434,96 @@ For the parts and glue runs, the following was run.
 Results
 -------
 
+At the core period
+~~~~~~~~~~~~~~~~~~
+
+These runs took the core clock at 1,627.604 ps (614.4 MHz), the crossing bounds of the synthesis
+note, and the check of setup and hold at both corners. Slacks are in picoseconds after extraction of
+the routed design with propagated clocks, and the crossing columns give the worst maximum and
+minimum delay slack of the paths between the clocks (none in a run with one clock).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Commit
+     - Cells
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Crossing max, min
+     - Run time
+     - Peak memory
+     - Verdict
+   * - ``gfh_time_base``
+     - 2de838e
+     - 6,565
+     - 771.6
+     - 1,085.6
+     - 59.2
+     - 28.4
+     - none
+     - 30 min
+     - 2.4 GB
+     - pass
+   * - ``gfh_dl_jb`` (reduced)
+     - 2de838e
+     - 42,488 placed
+     - –
+     - –
+     - –
+     - –
+     - –
+     - stopped after 59 min of detailed routing, in its 2nd iteration
+     - 19.0 GB
+     - not finished
+   * - ``gfh_weight_store`` (reduced)
+     - 2de838e
+     - 43,104 placed
+     - –
+     - –
+     - –
+     - –
+     - –
+     - stopped in the 1st iteration of detailed routing
+     - over 14.9 GB
+     - not finished
+   * - ``gfh_egress``
+     - 96463e3
+     - 30,017
+     - 265.1
+     - 740.2
+     - 56.5
+     - 12.0
+     - 1,460.6, 49.6
+     - 90 min
+     - 10.9 GB
+     - pass
+
+- ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
+  crossing bounds, which do not apply to a run with one clock, and its check is that of commit
+  96463e3.
+- The detailed router of ``gfh_dl_jb`` ended its first iteration with 8,501 violations after
+  35 minutes on four threads, and the run was stopped in its second iteration, at a peak of
+  19.0 GB, to free the memory for the other runs. Global routing had no overflow.
+- ``gfh_weight_store`` reached 14.9 GB at a tenth of its first router iteration, with no violation
+  so far, while ``gfh_dl_jb`` was routing beside it, and the machine stopped it for lack of memory.
+  The two reduced stores and the jitter buffer each need a machine of their own for detailed
+  routing.
+- The egress run includes 8 minutes in which its detailed routing was held back while another run
+  routed. Its five crossing groups (the FIFO storage, both Gray pointers and the two registers of
+  the completion count) meet their bounds at both corners, and no crossing endpoint is open.
+- The UL section lane of commit e1ffe83 had reached detailed routing when these figures were taken,
+  and has no row.
+- No other run has been made at this period. The rows below are the runs at the former period.
+
+At the former period
+~~~~~~~~~~~~~~~~~~~~
+
+These runs took the core clock at 1,628 ps, the two clocks in an asynchronous group, and the check
+of setup at WC and hold at BC only.
+
 Slacks are in picoseconds, setup at WC and hold at BC, after extraction of the routed design with
 propagated clocks. Cells are the standard cells of the final design without fillers, and the area
 and utilization are theirs, macros included. The four chains of a glue run are its macros. The run
@@ -729,7 +819,11 @@ What was run
   for the CSR block and the UL capture glue again, and on commit 5a15c3e for both section-table glue
   runs, two runs at a time on four cores each beside tests and synthesis. The glue runs took the
   abstract views of the lane and part runs above, whose RTL is unchanged.
-- No run of the jitter buffer or the weight stores has been made on the current RTL. The top level is not laid out. Gate-level simulation is
+- ``make pnr`` on commit 2de838e for the jitter buffer and the weight store, two runs at a time on
+  four cores each beside tests and builds, and for the time base on two cores. Neither store
+  finished (see "At the core period"). The egress on commit 96463e3 and the UL section lane on
+  commit e1ffe83 ran with the flow commands of ``make pnr``, started by hand so that only one
+  detailed routing ran on the machine at a time. No run of the UL weight store has been made. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.
 
 Earlier runs that explain a setting are cited by commit in "Settings" and "Misses".

@@ -102,8 +102,8 @@ the Debian packages it needs and runs the test command.
 | Egress sequence IDs through cuts and resets | proof at small sizes | proved by k-induction (k = 12) | `make formal` |
 | Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,738 of 3,745) and 99.4% of branches (1,443 of 1,451) after 33 listed exclusions, on commit 8c87134, every cover point hit but 1 excluded with its reason | `make coverage` |
 | Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
-| Setup at the slow corner, 15 unit instances (1,011,834 cells on commit e09af04) before placement | no negative slack | every unit meets setup, the closest the transmit scheduler with 253.3 ps and the CSR block with 260.3 ps to spare, the section tables also on commit 5a15c3e (483.0 and 485.8 ps) | `make synth` |
-| Paths between units, unit netlists of commit e09af04 | no negative setup slack at the slow corner or hold slack at the fast corner | every crossing meets both, the closest by 149.4 ps (uplink section table into the transmit scheduler) and 9.4 ps of hold | `make sta-top` |
+| Setup at the slow corner at the former 1,628 ps period, 15 unit instances (1,011,834 cells on commit e09af04) before placement | no negative slack | every unit meets setup, the closest the transmit scheduler with 253.3 ps and the CSR block with 260.3 ps to spare, the section tables also on commit 5a15c3e (483.0 and 485.8 ps) | `make synth` |
+| Paths between units at the former 1,628 ps period, unit netlists of commit e09af04 | no negative setup slack at the slow corner or hold slack at the fast corner | every crossing meets both, the closest by 149.4 ps (uplink section table into the transmit scheduler) and 9.4 ps of hold | `make sta-top` |
 | Top-level tests on netlists of commit e09af04 (CSR; transmit scheduler with UL capture; both section tables, also on commit 5a15c3e), one build each, the other units as RTL | one top-level test passes | `dl_basic` and `ul_basic` pass in every build | `make gate` (`gate-test` with `GATE_UNITS`) |
 | Top-level tests on netlists of the other units (time base, ingress, decompressor, play-out, egress and jitter buffer, weight stores, beamformer, combiner), on earlier commits whose RTL of these units is unchanged ("Gate-level simulation") | one top-level test passes | `dl_basic` and `ul_basic` pass | `make gate` (`gate-test` with `GATE_UNITS`) |
 | X check of the whole netlist in Icarus, netlists of commit e09af04 | every control output known after a reset from X | passes | `make gate` (`gate-xcheck`) |
@@ -126,35 +126,32 @@ the rest of the unit around the parts' abstract views. Every run is checked for 
 violations, timing at both corners, port delays, slew, capacitance and supply connectivity. The
 commit and figures of each run are in "Layout", section "Results".
 
-| Unit | Size | Runs | Result on the current RTL |
-|---|---|---|---|
-| `gfh_time_base` | full | whole | passes |
-| `gfh_bfp_decomp` | full | whole | passes |
-| `gfh_playout` | full | whole | passes |
-| `gfh_ingress` | full | whole | passes |
-| `gfh_tx_sched` | full | whole | passes |
-| `gfh_egress` | full | whole | passes |
-| `gfh_csr` | reduced | whole | passes |
-| `gfh_dl_jb` | reduced | whole | no layout |
-| `gfh_weight_store` | reduced | whole | no layout |
-| `gfh_weight_store_ul` | reduced | whole | no layout |
-| `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | passes |
-| `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | passes |
-| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
-| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane passes, glue misses setup by about 650 ps at `o_list_sect` (first attempt) |
-| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue misses setup by 356.9 ps at the capture buffer read (second attempt) |
+| Unit | Size | Runs | At 1,627.604 ps, both corners | Earlier run at 1,628 ps |
+|---|---|---|---|---|
+| `gfh_time_base` | full | whole | passes | passes |
+| `gfh_bfp_decomp` | full | whole | not run | passes |
+| `gfh_playout` | full | whole | not run | passes |
+| `gfh_ingress` | full | whole | not run | passes |
+| `gfh_tx_sched` | full | whole | not run | passes |
+| `gfh_egress` | full | whole | passes | passes |
+| `gfh_csr` | reduced | whole | not run | passes, on RTL that has changed since |
+| `gfh_dl_jb` | reduced | whole | stopped in detailed routing (first attempt) | no layout |
+| `gfh_weight_store` | reduced | whole | stopped in detailed routing for lack of memory (first attempt) | no layout |
+| `gfh_weight_store_ul` | reduced | whole | not run | no layout |
+| `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | not run | passes |
+| `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | not run | passes |
+| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | not run | lane passed on RTL that has gained a UL-only output since, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
+| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane not finished, glue not run | lane passed on RTL that has changed since, glue misses setup by about 650 ps at `o_list_sect` (first attempt) |
+| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | not run | part passes, glue misses setup by 356.9 ps at the capture buffer read (second attempt), on RTL that has changed since |
 
 ## Release status
 
-Release 1.0 is not declared. These runs have not passed on the current RTL:
-
-- the jitter buffer and both weight stores, which have not been laid out,
-- the UL section table glue, which misses setup at its list outputs, and the DL section table glue,
-- the UL capture glue.
-
-Every other unit passes layout on RTL that has not changed since its run ("Layout", section
-"Results"). A release also has no known data loss, and `ul_late_long_section` shows one after a
-forward time step (see the known issues). The top level is not laid out.
+Release 1.0 is not declared. Layout is not complete at the core period of 1,627.604 ps with the
+crossing bounds and the checks at both corners, which only the time base and the egress pass so
+far. The jitter buffer and both weight stores have never been laid out to the end, the glue runs of
+both section tables and of the UL capture miss setup, and the top level is not laid out ("Layout",
+section "Results"). `make synth`, `make sta-top` and `make gate` have not been repeated at that
+period.
 
 ## Known issues
 
