@@ -514,8 +514,8 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
 - The egress run includes 8 minutes in which its detailed routing was held back while another run
   routed. Its five crossing groups (the FIFO storage, both Gray pointers and the two registers of
   the completion count) meet their bounds at both corners, and no crossing endpoint is open.
-- The UL section lane of commit e1ffe83 had reached detailed routing when these figures were taken,
-  and has no row.
+- The UL section lane of commit e1ffe83 ended its first router iteration with 6,409 violations and
+  was stopped in its second, to leave the machine to other work, so it has no row.
 - No other run has been made at this period. The rows below are the runs at the former period.
 
 At the former period
@@ -822,7 +822,7 @@ What was run
 - ``make pnr`` on commit 2de838e for the jitter buffer and the weight store, two runs at a time on
   four cores each beside tests and builds, and for the time base on two cores. Neither store
   finished (see "At the core period"). The egress on commit 96463e3 and the UL section lane on
-  commit e1ffe83 ran with the flow commands of ``make pnr``, started by hand so that only one
+  commit e1ffe83, which was stopped in detailed routing, ran with the flow commands of ``make pnr``, started by hand so that only one
   detailed routing ran on the machine at a time. No run of the UL weight store has been made. The top level is not laid out. Gate-level simulation is
   not part of ``make pnr``.
 
