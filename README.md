@@ -100,7 +100,7 @@ the Debian packages it needs and runs the test command.
 | Shaper bound, rate and bucket fixed | proof at small sizes | proved by k-induction (k = 8) | `make formal` |
 | Shaper grant rule with the bucket and rate written at run time | proof at small sizes | proved by k-induction (k = 8) | `make formal` |
 | Egress sequence IDs through cuts and resets | proof at small sizes | proved by k-induction (k = 12) | `make formal` |
-| Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,738 of 3,745) and 99.4% of branches (1,443 of 1,451) after 33 listed exclusions, on commit 8c87134, every cover point hit but 1 excluded with its reason | `make coverage` |
+| Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,759 of 3,766) and 99.5% of branches (1,449 of 1,457) after 33 listed exclusions, on commit 2ed9365, every cover point hit but 1 excluded with its reason | `make coverage` |
 | Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
 | Setup at the slow corner at the former 1,628 ps period, 15 unit instances (1,011,834 cells on commit e09af04) before placement | no negative slack | every unit meets setup, the closest the transmit scheduler with 253.3 ps and the CSR block with 260.3 ps to spare, the section tables also on commit 5a15c3e (483.0 and 485.8 ps) | `make synth` |
 | Paths between units at the former 1,628 ps period, unit netlists of commit e09af04 | no negative setup slack at the slow corner or hold slack at the fast corner | every crossing meets both, the closest by 149.4 ps (uplink section table into the transmit scheduler) and 9.4 ps of hold | `make sta-top` |
@@ -157,7 +157,7 @@ period.
 
 - The 30-minute aim for CI on 8 cores is missed by half a minute. `.ci/run` took 30.5 minutes on
   8 cores on commit 2393c0b. The command has changed since and was timed whole only on a busy
-  machine (about 31 minutes at `JOBS=6` beside two layout runs on commit 8c87134), and on 2 cores
+  machine (64.5 minutes on 8 cores beside two layout runs on commit 2ed9365), and on 2 cores
   it needs well over an hour,
   because it takes at least half of its processor time (test plan, "CI run time").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
