@@ -229,6 +229,7 @@ module gfh_tb_mac
   bit tx_seq_started[NSTREAM];
   int tx_next_index[NSTREAM];
   int tx_skipped[NSTREAM];
+  int tx_skipped_index[NSTREAM][$];  // model indices of the packets counted in tx_skipped
   int tx_skipped_flushed[NSTREAM];  // packets a step flushed that a later frame passed over
   int tx_sent[NSTREAM];
   bit tx_check_model = 1;
@@ -441,6 +442,7 @@ module gfh_tb_mac
     for (int s = 0; s < NSTREAM; s++) begin
       tx_next_index[s] = 0;
       tx_skipped[s] = 0;
+      tx_skipped_index[s].delete();
       tx_skipped_flushed[s] = 0;
     end
     tx_last_sym = -1;
@@ -527,7 +529,10 @@ module gfh_tb_mac
     end
     for (int k = tx_next_index[stream]; k < index; k++) begin
       info = gfh_dpi_ul_packet_info(stream, k, e_sym, e_sect, e_start, e_num, e_width, e_deadline);
-      if (info == M_PKT_QUEUED) tx_skipped[stream]++;
+      if (info == M_PKT_QUEUED) begin
+        tx_skipped[stream]++;
+        tx_skipped_index[stream].push_back(k);
+      end
       else if (info == M_PKT_FLUSHED) tx_skipped_flushed[stream]++;
       if (info == M_PKT_QUEUED && tx_collect)
         tx_fail($sformatf("stream %0d packet %0d (symbol %0d, section %0d, PRB %0d+%0d) never sent",
