@@ -36,9 +36,14 @@ module gfh_tb_tests_ul_late;
   // the step, and the target then leaves its queue a few cycles after N.
   localparam int N_AFTER = 55;
   localparam int ARRIVAL_GUARD = 5;
+  // N with a 14-symbol busy section, whose checks end in K = T' + 17 with its own T' at most
+  // T - 2, so that N follows T by 16 cycles or more
+  localparam int LONG_N_AFTER = 356;
+  localparam int LONG_CHECKS = 17;  // K - T of a 14-symbol section
   localparam int PAST_LAND = 2000;  // a step past the first symbol lands this long after its end
   localparam int EARLY_BY = 300;  // N after T in a round whose target leaves its queue first
   localparam int MIN_AFTER = 2;  // least margin between T and the rule's bounds, for the skew of N
+  localparam int TARGET_CHECKS = 4;  // K - T of a one-symbol section
   // Core and MAC clocks come back to the same phase every 640 core cycles, so frames queued on
   // that grid reach the core at the same cycle relative to the queueing.
   localparam int PHASE = 640;
@@ -108,12 +113,18 @@ module gfh_tb_tests_ul_late;
     /*verilator no_inline_task*/
     forever begin
       unsent = "";
-      for (int l = 0; l < NSTREAM; l++)
-      for (int i = tb_top.u_mac.tx_next_index[l] - tb_top.u_mac.tx_skipped[l];
-           i < gfh_dpi_ul_packets(l); i++)
-      if (gfh_dpi_ul_packet_info(l, i, sym, section, start, num, width, dl) == 0)
-        unsent = {unsent, $sformatf(" stream %0d symbol %0d section %0d PRB %0d+%0d;", l, sym,
-                                    section, start, num)};
+      for (int l = 0; l < NSTREAM; l++) begin
+        foreach (tb_top.u_mac.tx_skipped_index[l][j]) begin
+          void'(gfh_dpi_ul_packet_info(l, tb_top.u_mac.tx_skipped_index[l][j], sym, section, start,
+                                       num, width, dl));
+          unsent = {unsent, $sformatf(" stream %0d symbol %0d section %0d PRB %0d+%0d (passed over);",
+                                      l, sym, section, start, num)};
+        end
+        for (int i = tb_top.u_mac.tx_next_index[l]; i < gfh_dpi_ul_packets(l); i++)
+        if (gfh_dpi_ul_packet_info(l, i, sym, section, start, num, width, dl) == M_PKT_QUEUED)
+          unsent = {unsent, $sformatf(" stream %0d symbol %0d section %0d PRB %0d+%0d;", l, sym,
+                                      section, start, num)};
+      end
       if (unsent == "") break;
       if (cyc_now() > limit_cyc) tb_fail({what, ": model packets never sent:", unsent});
       tb_top.u_env.wait_cycles(100);
@@ -126,18 +137,21 @@ module gfh_tb_tests_ul_late;
     return pmod(old_ref_pos + cyc - old_ref_cyc);
   endfunction
 
-  // The model takes a held section as it leaves its queue in cycle take_cyc, with the UL state of
-  // two cycles before, which holds the stepped time from N on
+  // The model takes a held one-symbol section that leaves its queue in cycle take_cyc with the UL
+  // state of two cycles before the last cycle of its checks, where its last late test is made.
+  // That state holds the stepped time from N on.
   task automatic model_take(rx_frame frame, longint arrival, longint take_cyc, longint n_cyc,
                             longint old_ref_cyc, longint old_ref_pos, int start_sym,
                             int section_id, int start_prb, int num_prb, int layer, int expected,
                             string what);
     int result;
+    longint check_cyc;
     /*verilator no_inline_task*/
     result = tb_top.u_tests_race.model_frame(frame, arrival, 1);
     if (result != M_RX_HELD) tb_fail({what, ": a section fails the model's receive checks"});
-    if (take_cyc - 2 >= n_cyc) gfh_dpi_ul_time(int'(now_at(take_cyc - 2)));
-    else gfh_dpi_ul_time(int'(old_now(old_ref_cyc, old_ref_pos, take_cyc - 2)));
+    check_cyc = take_cyc + TARGET_CHECKS - 2;
+    if (check_cyc >= n_cyc) gfh_dpi_ul_time(int'(now_at(check_cyc)));
+    else gfh_dpi_ul_time(int'(old_now(old_ref_cyc, old_ref_pos, check_cyc)));
     result = gfh_dpi_section_add(M_UL, layer, slot_of_sym(start_sym), start_sym % 14, 1,
                                  section_id, start_prb, num_prb, WIDTH, beams[layer],
                                  int'(arrival));
@@ -147,8 +161,7 @@ module gfh_tb_tests_ul_late;
                         section_id, result, expected));
   endtask
 
-  // A 14-symbol busy section from symbol 0, with the overlap in symbol 13, in place of the
-  // one-symbol pair of m + 1
+  // A 14-symbol busy section from symbol 0 in place of the one-symbol busy section of m + 1
   bit long_busy = 1'b0;
 
   // ONE ROUND
@@ -158,9 +171,10 @@ module gfh_tb_tests_ul_late;
   // PPS steps time forward with N n_after cycles after the first frame and "now" in N land cycles
   // past air(m + 1). With land at or below zero the strobe that ends m comes in E = N - land, and
   // with land above zero the step itself ends m. The target leaves its queue 3 cycles before
-  // o_irq rises for the overlap (T), and the rule of the specification gives its outcome from T.
-  // The later and busy sections leave their queue long before N and are accepted. Radio RX sends the
-  // symbols from the first strobe after N - 1 on until m + 1 is captured.
+  // o_irq rises for the overlap (T), and the rule of the specification gives its outcome from T
+  // and K. The later and busy sections leave their queue before N and are accepted. A 14-symbol
+  // busy section is written before the overlap is checked, and its checks must end by N + 1.
+  // Radio RX sends the symbols from the first strobe after N - 1 on until m + 1 is captured.
   task automatic late_round(int s, int k, int layer, int land, int n_after,
                             output int take_rel);
     int m;
@@ -179,6 +193,7 @@ module gfh_tb_tests_ul_late;
     longint n_cyc;
     longint e_cyc;
     longint take_cyc;
+    longint limit_cyc;
     longint edge_cyc;
     longint sec;
     int unsigned ns;
@@ -206,17 +221,14 @@ module gfh_tb_tests_ul_late;
     tb_top.u_tests_pop_race.wait_quiet();
     tb_top.u_mac.wait_rx_idle();
     tb_top.u_irq_rise.arm(what);
-    if (long_busy) begin
+    if (long_busy)
       busy = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, 0, 14, BUSY_ID, 0, BUSY_PRBS,
                                        beams[layer]);
-      overlap = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, 13, 1, OVERLAP_ID, 0, 1,
-                                          beams[layer]);
-    end else begin
+    else
       busy = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, BUSY_ID, 0, BUSY_PRBS,
                                        beams[layer]);
-      overlap = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, OVERLAP_ID, 0, 1,
-                                          beams[layer]);
-    end
+    overlap = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, OVERLAP_ID, 0, 1,
+                                        beams[layer]);
     target = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k, 1, TARGET_ID, TARGET_FIRST,
                                        TARGET_PRBS, beams[layer], 0, -1, 0);
     later = tb_top.u_env.cplane_frame(M_UL, 0, layer, s + 1, k + 1, 1, LATER_ID, LATER_FIRST,
@@ -254,18 +266,20 @@ module gfh_tb_tests_ul_late;
           tb_fail($sformatf("%s: the target's last MAC beat came %0d cycles before N, and T %0d cycles after N",
                             what, n_cyc - target.last_cyc, take_cyc - n_cyc));
 
-        // The rule of the specification, with T seen at the ports
-        if (land > 0) begin
-          reject = take_cyc >= n_cyc + 2;
-          if (take_cyc > n_cyc + 1 - MIN_AFTER && take_cyc < n_cyc + 2 + MIN_AFTER)
-            tb_fail($sformatf("%s: the target left its queue %0d cycles after N, too close to N + 2",
-                              what, take_cyc - n_cyc));
-        end else begin
-          reject = take_cyc >= e_cyc + 2;
-          if (take_cyc > e_cyc - 64 - MIN_AFTER && take_cyc < e_cyc + 2 + MIN_AFTER)
-            tb_fail($sformatf("%s: the target left its queue %0d cycles after E, too close to the cycles from E - 63 to E + 1",
-                              what, take_cyc - e_cyc));
-        end
+        // A 14-symbol busy section must end its checks by N + 1 to be accepted
+        if (long_busy && take_cyc - 2 + LONG_CHECKS > n_cyc + 1 - MIN_AFTER)
+          tb_fail($sformatf("%s: the 14-symbol section can end its checks %0d cycles after N",
+                            what, take_cyc - 2 + LONG_CHECKS - n_cyc));
+
+        // The rule of the specification, with T seen at the ports. The target is rejected when
+        // its checks end (K = T + 4) in B + 2 or later, B being N for a step past m and E
+        // otherwise.
+        limit_cyc = land > 0 ? n_cyc : e_cyc;
+        reject = take_cyc + TARGET_CHECKS >= limit_cyc + 2;
+        if (take_cyc + TARGET_CHECKS > limit_cyc + 1 - MIN_AFTER &&
+            take_cyc + TARGET_CHECKS < limit_cyc + 2 + MIN_AFTER)
+          tb_fail($sformatf("%s: the target left its queue %0d cycles after %0s, too close to the bound",
+                            what, take_cyc - limit_cyc, land > 0 ? "N" : "E"));
         model_take(target, old_now(old_ref_cyc, old_ref_pos, target.last_cyc), take_cyc, n_cyc,
                    old_ref_cyc, old_ref_pos, m, TARGET_ID, TARGET_FIRST, TARGET_PRBS, layer,
                    reject ? M_SECT_REJ_LATE : M_SECT_ACCEPT, what);
@@ -364,8 +378,9 @@ module gfh_tb_tests_ul_late;
     finish("sections entering the table after their capture");
   endtask
 
-  // As ul_late_step_past, with a 14-symbol busy section accepted just before the step, which must
-  // still make its packets of the symbols captured after the step
+  // A 14-symbol busy section accepted just before a step that passes its first symbol, which must
+  // still make its packets of the symbols captured after the step. The target leaves its queue
+  // before N and is accepted in both rounds.
   task automatic ul_late_long_section();
     int x;
     int take_rel;
@@ -374,8 +389,8 @@ module gfh_tb_tests_ul_late;
     x = 2200;
     long_busy = 1'b1;
     setup(x);
-    late_round(x + 1, 1, 2, PAST_LAND, N_AFTER, take_rel);
-    late_round(x + 4, 3, 1, -2, N_AFTER, take_rel);
+    late_round(x + 1, 1, 2, PAST_LAND, LONG_N_AFTER, take_rel);
+    late_round(x + 4, 3, 1, -2, LONG_N_AFTER, take_rel);
     finish("a 14-symbol section accepted before a forward step");
   endtask
 
