@@ -406,11 +406,8 @@ shows that the behaviour holds.
        makes only some or none of its packets of the symbols captured after the step, and other
        sections of its stream can lose their packets of the next symbol.
      - high
-     - A section accepted before the step is answered to capture from its commit (row below). The
-       test does not reach the case: its 14-symbol section leaves its queue after N + 1 and is
-       rejected as ``UL_REJ_LATE``, as the specification requires, and its overlap section arrives
-       outside its window.
-     - ``ul_late_long_section`` (fails on its stimulus, listed)
+     - A section accepted before the step is answered to capture from its commit (row below).
+     - ``ul_late_long_section``
    * - A forward step left a UL section in its record queue or check pass until capture had
        started its first symbol, in the window that the specification had left open. It was written
        while capture looked up its PRBs and the transmit scheduler copied its lists, so packets

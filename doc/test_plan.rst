@@ -588,8 +588,8 @@ Tests
        (one round each) before the end of m. The target leaves its queue (T, 3 cycles before
        ``o_irq`` rises for the overlap) after E + 1, E being the strobe that ends m, so it is
        counted once in ``UL_REJ_LATE`` and makes no packet. The other sections of m and those of
-       m + 1 leave as exact packets. A round whose T is within 2 cycles of the cycles that the
-       specification leaves undefined fails.
+       m + 1 leave as exact packets. The target is rejected when the end of its checks
+       (K = T + 4) is E + 2 or later, and a round whose K falls from E to E + 3 fails.
      - interface specification "Time step against a queued UL section" (late test)
    * - ``ul_late_step_past``
      - The rounds of ``ul_late_after_strobe`` with "now" in N 2,000 cycles past the end of m, so
@@ -599,12 +599,16 @@ Tests
        sections of m + 1 leave as exact packets.
      - interface specification "Time step against a queued UL section" (late test)
    * - ``ul_late_long_section``
-     - The first round of ``ul_late_step_past`` and one with "now" in N 2 cycles before the end of
-       m, with the section over PRBs 0 to 199 taking all 14 symbols of the slot and its overlap in
-       symbol 13. That section is meant to be accepted about 15 cycles before N and must then make
-       its packets of every symbol captured after the step, as the C model does. It fails on its
-       stimulus (the section leaves its queue after N + 1 and its overlap arrives outside its
-       window) and is a listed known issue.
+     - The stimulus of ``ul_late_after_strobe`` with the section over PRBs 0 to 199 taking all 14
+       symbols of slot s + 1 and N 356 cycles after the first frame. In the first round "now" in N
+       is 2,000 cycles past the end of m, and in the second it is 2 cycles before it. The 14-symbol
+       section leaves its queue before the overlap and the target and is written before the overlap
+       is checked, so its checks end by N - 1 (K = T' + 17 with its own T' at most T - 2), and a
+       round in which they could end later fails. The step passes its first symbol, and it must
+       make no packets of the symbols passed over and exact packets of every symbol captured after
+       the step (m + 1, and m in the second round). The target leaves its queue about 20 cycles
+       before N and is accepted, with no packet in the first round and exact packets in the second.
+       The later section's packets of m + 1 leave exact in both rounds.
      - interface specification "Time step against a queued UL section", "Time steps"
    * - ``ul_late_written_in_capture``
      - Carrier 0 at 240 to 273 PRBs, 1 layer and 8 to 12 bits, MTU 9,000, a 25,000 Mb/s shaper

@@ -216,16 +216,6 @@ period.
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
   frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
   fill it.
-- `test:ul_late_long_section` fails on its own stimulus, and the block follows the interface
-  specification in both of its rounds. The test's 14-symbol section enters its record queue 2 cycles
-  before N and leaves it at N + 12, after the step has passed its first symbol, so it is rejected as
-  `UL_REJ_LATE` where the test's model accepts it. Its overlap section lies beyond the UL open window
-  and is rejected as `UL_REJ_SLOT` on arrival, so the `o_irq` rise from which the test reads T is not
-  the one that the specification's way to fix T assumes, and its target arrives in the stepped time
-  and is rejected as late on arrival. The test's wait for unsent packets also names the wrong packet
-  when a packet of its stream was passed over, because it starts its scan at the next index minus the
-  count of passed-over packets. Until the test is rebuilt, no passing test shows a section accepted
-  just before such a step making its packets of the later symbols.
 - Each of the four chains of the beamformer and combiner keeps its own copy of the sample skew
   registers, 768 flops per unit where one shared line would need 192, so that a chain is a part with
   no flop of the glue in front of it.
