@@ -161,11 +161,15 @@ module gfh_sect_table
   // The sizes above follow i_car one cycle late. The lanes of a carrier take no record in the
   // cycle its schedule changes, so no record is tested against a size that a write has just
   // replaced. The CSR flags the change in the cycle before (i_car_load), so the hold is a flop.
-  logic [NCARRIER-1:0] lane_hold_r;
+  // Every lane has its own copy, so the hold crosses the lane grid before the flop.
+  logic [NSTREAM-1:0] lane_hold_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) lane_hold_r <= '0;
-    else lane_hold_r <= i_car_load | {NCARRIER{i_hold}};
+    if (!i_rst_n) begin
+      lane_hold_r <= '0;
+    end else begin
+      for (int s = 0; s < NSTREAM; s++) lane_hold_r[s] <= i_car_load[s/NLAYER] || i_hold;
+    end
   end
 
   // LIST HOLD
@@ -230,20 +234,12 @@ module gfh_sect_table
   slot_idx_t             lk1_slot_r;
   logic      [SYM_W-1:0] lk1_sym_r;
   logic      [PRB_W-1:0] lk1_prb_r;
-  logic                  ls1_valid_r;
   logic      [CAR_W-1:0] ls1_carrier_r;
-  slot_idx_t             ls1_slot_r;
-  logic      [SYM_W-1:0] ls1_sym_r;
   logic      [CAR_W-1:0] ls2_carrier_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lk1_valid_r <= 1'b0;
-      ls1_valid_r <= 1'b0;
-    end else begin
-      lk1_valid_r <= i_lk_req && in_table(i_lk_slot);
-      ls1_valid_r <= i_ls_req && in_table(i_ls_slot);
-    end
+    if (!i_rst_n) lk1_valid_r <= 1'b0;
+    else lk1_valid_r <= i_lk_req && in_table(i_lk_slot);
   end
 
   always_ff @(posedge i_clk) begin
@@ -252,9 +248,35 @@ module gfh_sect_table
     lk1_sym_r     <= i_lk_sym;
     lk1_prb_r     <= i_lk_prb;
     ls1_carrier_r <= i_ls_carrier;
-    ls1_slot_r    <= i_ls_slot;
-    ls1_sym_r     <= i_ls_sym;
     ls2_carrier_r <= ls1_carrier_r;
+  end
+
+  // COUNT REQUEST REGISTERS
+  // Each lane has its own copy, loaded only for its carrier, as the list requests below.
+  logic      [NSTREAM-1:0]            ls1_valid_r;
+  slot_idx_t [NSTREAM-1:0]            ls1_slot_r;
+  logic      [NSTREAM-1:0][SYM_W-1:0] ls1_sym_r;
+  logic                               ls_valid_nxt;
+
+  assign ls_valid_nxt = i_ls_req && in_table(i_ls_slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ls1_valid_r <= '0;
+    end else begin
+      for (int s = 0; s < NSTREAM; s++) begin
+        ls1_valid_r[s] <= ls_valid_nxt && (i_ls_carrier == CAR_W'(s / NLAYER));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NSTREAM; s++) begin
+      if (i_ls_req && (i_ls_carrier == CAR_W'(s / NLAYER))) begin
+        ls1_slot_r[s] <= i_ls_slot;
+        ls1_sym_r[s]  <= i_ls_sym;
+      end
+    end
   end
 
   // LIST REQUEST REGISTERS
@@ -334,7 +356,7 @@ module gfh_sect_table
         .i_cons_valid  (cons_valid_r),
         .i_cons_slot   (cons_slot_r),
         .i_cons_next   (cons_next_r),
-        .i_hold        (lane_hold_r[s/NLAYER]),
+        .i_hold        (lane_hold_r[s]),
         .i_cons_prb    (cons_prb[s]),
         .i_next_prb    (next_prb[s]),
         .i_list_hold   (list_hold_r),
@@ -351,9 +373,9 @@ module gfh_sect_table
         .i_lk_sym      (lk1_sym_r),
         .i_lk_prb      (lk1_prb_r),
         .o_lk_entry    (lane_lk_entry[s]),
-        .i_ls_valid    (ls1_valid_r && (ls1_carrier_r == CAR_W'(s / NLAYER))),
-        .i_ls_slot     (ls1_slot_r),
-        .i_ls_sym      (ls1_sym_r),
+        .i_ls_valid    (ls1_valid_r[s]),
+        .i_ls_slot     (ls1_slot_r[s]),
+        .i_ls_sym      (ls1_sym_r[s]),
         .o_ls_alloc    (lane_ls_alloc[s]),
         .i_list_valid  (list1_valid_r[s]),
         .i_list_slot   (list1_slot_r[s]),
@@ -493,12 +515,12 @@ module gfh_sect_table
     for (int c = 0; c < NCARRIER; c++) car_moved[c] = (i_car[c] != car_r[c]);
   end
 
-  for (genvar c = 0; c < NCARRIER; c++) begin : g_hold_check
+  for (genvar s = 0; s < NSTREAM; s++) begin : g_hold_check
     a_hold_on_change :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_rst_n
-    ) && car_moved[c] |-> lane_hold_r[c])
-    else $error("gfh_sect_table: carrier %0d changed with no hold of its lanes", c);
+    ) && car_moved[s/NLAYER] |-> lane_hold_r[s])
+    else $error("gfh_sect_table: carrier of lane %0d changed with no hold of the lane", s);
   end
 
   // In every cycle a lane can take a record, its sizes are those of the schedule in effect
