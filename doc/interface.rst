@@ -504,8 +504,8 @@ Open and close are ``WIN_DL`` for the downlink and ``WIN_UL`` for the uplink. An
 independent. Sections of one stream are taken in arrival order, and two that overlap are settled by that
 order: the first is accepted and the second rejected. An accepted section is in the table within
 4,000 cycles of its arrival while its stream has at most 64 sections queued. After a time step, a UL
-section of a slot that enters the table before cycle N + 1,400 (N as under "Time steps") can take up
-to 1,400 cycles longer, while the transmit scheduler reads the sections of the carrier-symbols
+section of a slot that enters the table before cycle N + 1,440 (N as under "Time steps") can take up
+to 1,440 cycles longer, while the transmit scheduler reads the sections of the carrier-symbols
 captured before the step.
 
 A rejected section leaves the table as it was. Its U-plane PRBs are received like any others, so those

@@ -15,7 +15,7 @@ Structure
 Module              Contents
 =================== ================================================================
 ``gfh_sect_table``  consumer slot and stream size registers, carrier hold, request
-                    registers, eight lanes, counters
+                    registers, eight lanes, list output registers, counters
 ``gfh_sect_admit``  lock, slot, window and range checks (7 cycles, one record a cycle), queue
                     room of each lane
 ``gfh_sect_queue``  record queue of one lane
@@ -87,14 +87,14 @@ copier counts every packet of those sections in ``STEP_DISCARD``.
   buffer since, so the slot of the second tag had no sections in it.
 
 The hold ends once the copier has read the last marked capture start. The copier holds the capture
-start it is reading and four more in its queue, at most 280 cycles each, so the hold is over by
-cycle N + 1,400. A section written into a held buffer waits for up to that long, and the
+start it is reading and four more in its queue, at most 288 cycles each, so the hold is over by
+cycle N + 1,440. A section written into a held buffer waits for up to that long, and the
 interface specification allows a section of the UL table that much more time after a step. A
 second step within the hold can also delay the retag of a buffer whose writer waits in ``S_HELD``
 by the rest of the hold. Without a step the hold never rises, so normal operation keeps its
 timing and throughput. The DL instance has no held copies and ignores ``i_list_hold``.
 
-The assertions are ``a_hold_bound`` (the hold is over 1,400 cycles after the last step),
+The assertions are ``a_hold_bound`` (the hold is over 1,440 cycles after the last step),
 ``a_held_copy_kept`` (a held copy does not change while it is held), ``a_held_only_in_hold`` (a
 buffer is held only during a hold) and ``a_held_not_written`` (the write pass never runs in a held
 buffer).
@@ -211,7 +211,7 @@ their edge words, so 65 sections write at most 100 map words per symbol between 
 included. The last of them is therefore in the table within 2,709 cycles of its arrival
 (``65 * 20 + 14 * 100`` plus the 9 cycles of checks and queue), and one more cycle for every
 lookup of its carrier that meets an edge read. This is the design's bound against the 4,000 cycles
-of the specification. A held buffer adds up to 1,400 cycles after a step (see Held lists).
+of the specification. A held buffer adds up to 1,440 cycles after a step (see Held lists).
 
 Held section
 ------------
@@ -312,7 +312,12 @@ checks the registered test against the same test made on the registered request.
 The lane grid of the layout is 842 µm wide, so a net that reaches all eight lanes is long.
 Each lane therefore has its own registers for the count request (loaded only for its carrier),
 the list request (loaded only for its stream) and ``i_hold``, placed beside the lane, and the long
-nets end at these registers. Lookups share one set of request registers.
+nets end at these registers. Lookups share one set of request registers. A list entry leaves the
+lane's RAM in the cycle it is read, so the table registers it beside the lane, where only the
+requested lane loads a nonzero entry, and the OR of the eight registers drives ``o_list_sect`` in
+the next cycle. The count is registered once after its OR, so that it stays with its entry.
+``a_list_answer_timed`` checks that no list answer shows without a request ``SECT_LIST_LAT``
+cycles before, and ``a_list_one_lane`` that one lane at most loads an entry.
 
 =========== ===================== =================================================================
 Port        Latency (cycles)      Answer
@@ -320,7 +325,7 @@ Port        Latency (cycles)      Answer
 lookup      ``SECT_LK_LAT`` = 4   ``{alloc, beam_id}`` of the four layers of the carrier, empty
                                   is ``alloc = 0`` and ``beam_id = 0``
 ls (DL)     ``SECT_LK_LAT`` = 4   allocated PRBs of each layer in the symbol, empty is 0
-list (UL)   ``SECT_LIST_LAT`` = 2 entry ``idx`` of the stream's list and ``o_list_count``, the
+list (UL)   ``SECT_LIST_LAT`` = 3 entry ``idx`` of the stream's list and ``o_list_count``, the
                                   number of accepted sections (0 when empty). ``o_list_sect`` is
                                   defined only for ``idx < o_list_count``.
 =========== ===================== =================================================================

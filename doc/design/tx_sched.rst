@@ -44,8 +44,8 @@ packets are sized with the tag setting of the capture start, which travels on in
 frame builder, so the length that is paced and checked is the length of the frame that is built.
 
 For each of the 4 layers the copier reads list entry 0, which also returns the count, and then the
-rest of the list back to back. A layer with c entries takes c + 4 cycles, so a capture start takes at
-most 8 + 4 × 68 = 280 cycles, against the 24 cycles that separate the starts of the two carriers at the
+rest of the list back to back. A layer with c entries takes c + 2 × ``SECT_LIST_LAT`` = c + 6
+cycles, so a capture start takes at most 8 + 4 × 70 = 288 cycles, against the 24 cycles that separate the starts of the two carriers at the
 least. The queue of capture starts holds 4. Capture starts come at most two per symbol period, plus
 two after a time step, so it cannot fill.
 
@@ -169,7 +169,7 @@ of such a slot until the hold falls (see the section table note). Capture sends 
 flush cycle or the two after it, so marked starts are always ahead of unmarked ones, which
 ``a_marked_in_front`` checks. Every section of a carrier-symbol captured before the step is
 therefore queued and flushed, counted as it is read, or dropped as unfit. The copier reads a marked
-capture start as fast as any other, so the last one is read by cycle N + 1,400.
+capture start as fast as any other, so the last one is read by cycle N + 1,440.
 
 .. list-table::
    :header-rows: 1

@@ -479,7 +479,7 @@ package gfh_pkg;
 
   // FIXED LATENCIES OF READ PORTS, IN CYCLES FROM REQUEST TO DATA
   localparam int unsigned SECT_LK_LAT = 4;  // section map lookup, all 4 layers
-  localparam int unsigned SECT_LIST_LAT = 2;  // UL section list entry
+  localparam int unsigned SECT_LIST_LAT = 3;  // UL section list entry
   localparam int unsigned JB_RD_LAT = 3;  // jitter buffer word and valid bits
   localparam int unsigned WS_RD_LAT = 3;  // weight store row
   localparam int unsigned CAPBUF_RD_LAT = 2;  // capture buffer word, from the accepted request

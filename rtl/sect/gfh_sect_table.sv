@@ -64,8 +64,8 @@ module gfh_sect_table
   localparam int unsigned LANE_CNT_W = $clog2(NSTREAM + 2);
 
   // Longest list hold after a step, in cycles from the step: the capture start under copy and the
-  // four queued behind it, 280 cycles each
-  localparam int unsigned LIST_HOLD_MAX = 1400;
+  // four queued behind it, 288 cycles each
+  localparam int unsigned LIST_HOLD_MAX = 1440;
 
   // CONSUMER SLOT AND LOCK
   logic                  locked_r;
@@ -420,16 +420,43 @@ module gfh_sect_table
   end
 
   // LIST RESULTS
-  // A lane gives count 0 unless it answers, and its list entry is taken only from the requested
-  // lane, so both merge with an OR.
-  always_comb begin
-    o_list_sect  = '0;
-    o_list_count = '0;
-    for (int s = 0; s < NSTREAM; s++) begin
-      if (UL && list2_req_r[s]) o_list_sect |= lane_list_sect[s];
-      if (UL) o_list_count |= lane_list_count[s];
+  // The list entry comes from a lane RAM in the cycle it is read, so it is registered beside each
+  // lane and only the requested lane loads a nonzero entry. The list mux and the wire to the port
+  // then have a cycle of their own. A lane gives count 0 unless it answers, so the counts merge
+  // with an OR and are registered once to stay with their entry.
+  ul_sect_t [   NSTREAM-1:0] list3_sect_r;
+  logic     [SECT_CNT_W-1:0] list3_count_r;
+
+  if (UL) begin : g_list_out
+    logic [SECT_CNT_W-1:0] list_count_nxt;
+
+    always_ff @(posedge i_clk) begin
+      for (int s = 0; s < NSTREAM; s++) list3_sect_r[s] <= list2_req_r[s] ? lane_list_sect[s] : '0;
     end
+
+    always_comb begin
+      list_count_nxt = '0;
+      for (int s = 0; s < NSTREAM; s++) list_count_nxt |= lane_list_count[s];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) list3_count_r <= '0;
+      else list3_count_r <= list_count_nxt;
+    end
+  end else begin : g_no_list_out
+    logic unused_list_out;
+
+    assign unused_list_out = ^{list2_req_r, lane_list_sect, lane_list_count};
+    assign list3_sect_r = '0;
+    assign list3_count_r = '0;
   end
+
+  always_comb begin
+    o_list_sect = '0;
+    for (int s = 0; s < NSTREAM; s++) o_list_sect |= list3_sect_r[s];
+  end
+
+  assign o_list_count = list3_count_r;
 
   // COUNTERS AND INTERRUPT
   logic     [LANE_CNT_W-1:0] rej_slot_sum;
@@ -488,8 +515,8 @@ module gfh_sect_table
   assign unused_inputs = ^{i_tb.now, i_tb.slot, i_tb.sym, i_tb.sym_start, i_cfg};
 
   // ASSERTIONS
-  if (SECT_LK_LAT != 4 || SECT_LIST_LAT != 2) begin : g_latency_check
-    $error("gfh_sect_table: pipeline built for SECT_LK_LAT 4 and SECT_LIST_LAT 2");
+  if (SECT_LK_LAT != 4 || SECT_LIST_LAT != 3) begin : g_latency_check
+    $error("gfh_sect_table: pipeline built for SECT_LK_LAT 4 and SECT_LIST_LAT 3");
   end
 
 `ifndef SYNTHESIS
@@ -561,6 +588,20 @@ module gfh_sect_table
         (list1_req_r[s] && (list_hold_r || (cons_valid_r &&
         ((list1_slot_r[s] == cons_slot_r) || (list1_slot_r[s] == cons_next_r))))))
     else $error("gfh_sect_table: registered list valid of lane %0d disagrees", s);
+  end
+
+  // A list answer shows exactly SECT_LIST_LAT cycles after its request, from one lane at most
+  if (UL) begin : g_list_out_check
+    a_list_answer_timed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_list_count != '0) || (o_list_sect != '0) |-> $past(
+        i_list_req, SECT_LIST_LAT
+    ))
+    else $error("gfh_sect_table: list answer with no request SECT_LIST_LAT cycles before");
+
+    a_list_one_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(list2_req_r))
+    else $error("gfh_sect_table: list entries of two lanes in one cycle");
   end
 
   for (genvar s = 0; s < NSTREAM; s++) begin : g_size_check
