@@ -202,6 +202,10 @@ number, because 14 is even.
 - A read request is granted in its own cycle (``o_buf_gnt``) unless the bank is written in that
   cycle. The data follows ``CAPBUF_RD_LAT`` = 2 cycles after the grant. A bank is written in at most
   6 of every 24 cycles.
+- The word read is registered beside its bank in the cycle after the grant, and the bank mux
+  drives ``o_buf_data`` from these 16 registers in the cycle after that. The banks spread over the
+  whole unit, so the macro read and the bank mux with its long wire fall in different cycles. The
+  port is therefore driven by the mux, not by a flop.
 
 Outputs to the scheduler and the tables
 ---------------------------------------

@@ -66,10 +66,14 @@ module gfh_ul_capbuf
   end
 
   // GRANT AND READ DATA
-  // A write owns its bank for the cycle, so the read waits and is granted later.
-  logic              rd_pending_r;
-  logic [BANK_W-1:0] rd_bank_r;
-  logic [ MAC_W-1:0] rd_data_r;
+  // A write owns its bank for the cycle, so the read waits and is granted later. The word is
+  // registered beside its bank and the bank mux comes after the register, because the banks span
+  // the whole unit. The macro read and the mux with its long wire then fall in different cycles,
+  // and the latency stays CAPBUF_RD_LAT.
+  logic                         rd_pending_r;
+  logic [BANK_W-1:0]            rd_bank_r;
+  logic [BANK_W-1:0]            data_bank_r;
+  logic [ NBANK-1:0][MAC_W-1:0] bank_data_r;
 
   assign o_rd_gnt = i_rd_req && !bank_write[rd_bank];
 
@@ -80,10 +84,13 @@ module gfh_ul_capbuf
 
   always_ff @(posedge i_clk) begin
     if (o_rd_gnt) rd_bank_r <= rd_bank;
-    if (rd_pending_r) rd_data_r <= bank_rdata[rd_bank_r];
+    if (rd_pending_r) data_bank_r <= rd_bank_r;
+    for (int b = 0; b < NBANK; b++) begin
+      if (rd_pending_r && (rd_bank_r == BANK_W'(b))) bank_data_r[b] <= bank_rdata[b];
+    end
   end
 
-  assign o_rd_data = rd_data_r;
+  assign o_rd_data = bank_data_r[data_bank_r];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
