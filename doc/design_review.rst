@@ -284,7 +284,7 @@ shows that the behaviour holds.
      - high
      - While the copier reads capture starts from before a step, a retagged UL buffer keeps its old
        tag and row bits aside for the list reads, and the writer of the new slot waits. The hold ends
-       within 1,400 cycles, asserted, and every such packet counts in ``STEP_DISCARD``.
+       within 1,440 cycles, asserted, and every such packet counts in ``STEP_DISCARD``.
      - ``ul_step_unread_lists``, ``ul_step_held_buffer``
    * - A DL section still in its record queue when a forward step passed its first symbol over could
        enter the table after the passed-over count, so its PRBs of those symbols were neither played

@@ -780,19 +780,22 @@ The second run of the UL capture glue, on commit 988593b, passed clock-tree synt
 after clock-tree synthesis was −356.9 ps, at 315 endpoints led by the read-data register of the
 capture buffer, whose 112 RAM macros spread over a core of 525 µm. The register takes the read
 mux of every macro in one cycle, so the fix is a pipeline stage in that mux in the RTL. The run had
-not finished when these figures were taken.
+not finished when these figures were taken. The RTL now registers the word beside its bank, and
+the run has not been repeated.
 
 On commit 5a15c3e the DL section table glue missed setup by 510.8 ps in the repair of global
 routing, at 135 endpoints on the list request (``i_ls_sym``) and hold inputs of the lanes. These
 come from the ports and fan out across the lane grid (842 µm wide) in one cycle. The UL table
-registers its list request per lane, and the DL table needs the same register in its glue.
+registers its list request per lane, and the DL table needs the same register in its glue. The
+RTL now has it for the count request and the hold, and the run has not been repeated.
 
 On commit 5a15c3e the UL section table glue missed setup at its 109 list outputs
 (``o_list_sect``). Clock-tree synthesis left it 804.6 ps short, and the repair of global routing
 brought it to 647.3 ps, where the run was stopped to free its slot. The list memory of a lane
 drives the lane's list output in the cycle that it is read, and the glue's list mux carries it to
-the port in the same cycle, so the fix is a register on that path in the RTL. That changes the list
-latency that the capture and the transmit scheduler are built for, and it has not been made.
+the port in the same cycle, so the fix is a register on that path in the RTL. The RTL now
+registers the entry beside each lane, which makes the list latency 3 cycles, and the run has not
+been repeated.
 
 On commit ecf5184 the DL section table glue stopped in macro placement (MPL-0045), with eight lanes
 of 178.5 × 178.5 µm in a core of 800 × 800 µm. The glue runs now place the lanes in the floorplan

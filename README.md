@@ -173,16 +173,17 @@ period.
 - The UL section table glue run (first attempt, commit 5a15c3e) missed setup by 647 ps at
   `o_list_sect` in the timing repair of global routing, with 109 failing endpoints, and was stopped
   there. The list memory of a UL lane drives the lane's list output in the cycle it is read, and
-  the glue's list mux takes it to the port in the same cycle. Registering the list output changes
-  the list latency that the capture and the transmit scheduler assume, so it is left for RTL work.
+  the glue's list mux takes it to the port in the same cycle. The table now registers the entry
+  beside each lane (the list latency is 3 cycles), and the run has not been repeated.
 - The UL capture glue run stopped in clock-tree synthesis on its first attempt. Its second
   attempt, with 6 µm halos, was routed globally with no overflow but missed setup by 356.9 ps after
   clock-tree synthesis at the capture buffer's read-data register, which takes the read mux of 112
-  RAM macros in one cycle (see "Layout", "Misses"). That needs a pipeline stage in the RTL.
+  RAM macros in one cycle (see "Layout", "Misses"). The word is now registered beside its bank
+  and the bank mux drives the output port, and the run has not been repeated.
 - The DL section table glue run (first attempt, commit 5a15c3e) missed setup by 510.8 ps in global
   routing at the list request and hold inputs of its lanes, which fan out from the ports across the
-  lane grid in one cycle. The UL table registers its list request per lane, and the DL glue needs
-  the same.
+  lane grid in one cycle. Every lane now has its own count request and hold registers, and the
+  run has not been repeated.
 - `make synth`, `make sta-top` and `make gate` have not been run at the 1,627.604 ps period, with the
   crossing bounds and the checks at both corners, or on the RTL of the UL section table, the UL
   capture and the CSR block as it is now. Their figures under "Measured results" are from the
@@ -207,7 +208,7 @@ period.
   still be written while that symbol is read, and the specification leaves each of its PRBs either
   played or zero-filled and counted in `MISSING` ("Play-out head against a queued DL section"). No
   test reaches it, because it happens only outside the 4,000-cycle entry bound.
-- Two time steps within one hold of the UL section lists (up to 1,400 cycles) keep the first held
+- Two time steps within one hold of the UL section lists (up to 1,440 cycles) keep the first held
   copy, and a section writer that waits for a held buffer retags it up to the rest of the hold late.
   Both are described in the section table's design note and have no test.
 - The burst bound is not checked over intervals that span a write of `SHAPER_BUCKET`, for which the
