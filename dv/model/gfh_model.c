@@ -296,8 +296,11 @@ static const uint32_t cfg_addr[GFH_NCW] = {
     0x20010u, 0x20014u, 0x20020u, 0x20024u, 0x20028u, 0x20030u, 0x20034u, 0x20038u, 0x2003Cu,
     0x20040u, 0x20044u, 0x20050u, 0x20054u, 0x20058u, 0x2005Cu, 0x20060u, 0x20064u};
 
+/* Both carriers reset to every layer of the build */
+#define CAR_RESET (0x09080000u | ((uint32_t)GFH_NLAYER << 10))
+
 static const uint32_t cfg_reset[GFH_NCW] = {
-    0x09081000u, 0x09081000u, 125000u, 40000u, 30000u, 125000u, 0u, 55000u, 2000u,
+    CAR_RESET, CAR_RESET, 125000u, 40000u, 30000u, 125000u, 0u, 55000u, 2000u,
     20000u, 18000u, 0x000088B5u, 1500u, 0u, 0u, 0u, 0u};
 
 /* Bits that hold a field; the others are ignored and read as 0 */
@@ -389,7 +392,7 @@ int gfh_cfg_check(const uint32_t word[GFH_NCW]) {
   for (c = 0; c < GFH_NCARRIER; c++) {
     uint32_t w = word[GFH_CW_CAR0 + c];
     if (CAR_PRB(w) > GFH_NPRB) range = 1;
-    if (CAR_LAYERS(w) < 1 || CAR_LAYERS(w) > 4) range = 1;
+    if (CAR_LAYERS(w) < 1 || CAR_LAYERS(w) > GFH_NLAYER) range = 1;
     if (CAR_MANT(w) < 8 || CAR_MANT(w) > 16) range = 1;
     if (CAR_ANT(w) != GFH_NANT) antennas = 1;
     prb_sum += CAR_PRB(w);

@@ -18,12 +18,21 @@ extern "C" {
 #define GFH_SYM_PER_SLOT 14
 
 /* SIZES */
-#define GFH_NCARRIER 2
+/* GFH_LAYOUT_REDUCED takes the reduced layout sizes of gfh_pkg, as the RTL build does */
+#ifdef GFH_LAYOUT_REDUCED
+#define GFH_NLAYER 2
+#define GFH_NPRB 24
+#define GFH_NBEAM 512
+#define GFH_CNT_MAX 0xFFFu
+#else
 #define GFH_NLAYER 4
-#define GFH_NANT 8
-#define GFH_NSTREAM 8
 #define GFH_NPRB 273
 #define GFH_NBEAM 1024
+#define GFH_CNT_MAX 0xFFFFFFFFu
+#endif
+#define GFH_NCARRIER 2
+#define GFH_NANT 8
+#define GFH_NSTREAM (GFH_NCARRIER * GFH_NLAYER)
 #define GFH_SC 12
 #define GFH_BEATS_PER_PRB 24
 #define GFH_MAX_SECT 64

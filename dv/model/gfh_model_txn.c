@@ -171,7 +171,7 @@ struct gfh_model {
 /* HELPERS */
 static void count(gfh_model_t *m, int index, uint32_t n) {
   uint64_t v = (uint64_t)m->cnt[index] + n;
-  m->cnt[index] = v > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)v;
+  m->cnt[index] = v > GFH_CNT_MAX ? GFH_CNT_MAX : (uint32_t)v;
 }
 
 static void count_dl(gfh_model_t *m, int stream, int offset, uint32_t n) {

@@ -55,6 +55,16 @@ package gfh_tb_pkg;
     return jumbo_mtu ? k_jumbo[width-8] : k_small[width-8];
   endfunction
 
+  // A per-layer list written for four layers, cut to the layers of the build
+  typedef int layer_list_t[NLAYER];
+
+  function automatic layer_list_t first_layers(int full[4]);
+    layer_list_t list;
+    /*verilator no_inline_task*/
+    for (int l = 0; l < NLAYER; l++) list[l] = full[l];
+    return list;
+  endfunction
+
   function automatic void tb_note(string msg);
     /*verilator no_inline_task*/
     if (verbose > 0) $display("[%0d] %s", cyc_now(), msg);

@@ -20,7 +20,7 @@ module gfh_tb_tests_accepted_cut;
   localparam int STEP_ROOM = 2000;  // the pass-over step lands this long before symbol 4 starts
   localparam int FIRST_SECT_ID = 70;
 
-  int beams[NLAYER] = '{17, 100, 511, 1023};
+  int beams[NLAYER] = first_layers('{17, 100, 511, 1023});
   int missing_plan[NSTREAM];
   bit pps_step;
 

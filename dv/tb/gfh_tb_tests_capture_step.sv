@@ -39,7 +39,7 @@ module gfh_tb_tests_capture_step;
   localparam int NEW_WIDTH = 12;
   localparam int RESEND_SYM = 6;  // symbol of slot y whose sections are sent after the step
 
-  int beams[NLAYER] = '{21, 22, 23, 24};
+  int beams[NLAYER] = first_layers('{21, 22, 23, 24});
   bit pps_step;
 
   // COMMON STEPS

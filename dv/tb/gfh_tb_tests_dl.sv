@@ -8,7 +8,7 @@ module gfh_tb_tests_dl;
   localparam int LEAD = 92160;  // 150 us from lock to the first symbol's air time
   localparam int MARGIN = 1229;  // 2 us inside a window edge
 
-  int beam_of_layer[NLAYER] = '{17, 100, 511, 1023};
+  int beam_of_layer[NLAYER] = first_layers('{17, 100, 511, 1023});
 
   // COMMON STEPS
   // Reset, bring-up of carrier 0, weights of every layer's beam committed for the first slot, lock
@@ -68,12 +68,12 @@ module gfh_tb_tests_dl;
     /*verilator no_inline_task*/
     watchdog_cycles = 400_000;
     first = 2000 * 14 + 0;
-    setup(12, 4, 9, first);
+    setup(12, NLAYER, 9, first);
     wait_open(first);
-    send_sections(first, 2, 4, 12);
-    send_symbol(first, 4, 12, 12);
+    send_sections(first, 2, NLAYER, 12);
+    send_symbol(first, NLAYER, 12, 12);
     wait_open(first + 1);
-    send_symbol(first + 1, 4, 12, 5);
+    send_symbol(first + 1, NLAYER, 12, 5);
     finish(first + 1);
   endtask
 

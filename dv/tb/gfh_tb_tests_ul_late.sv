@@ -44,7 +44,7 @@ module gfh_tb_tests_ul_late;
   localparam int PHASE = 640;
   localparam int PLAN_LEAD = 400;  // cycles from planning a round to its PPS edge
 
-  int beams[NLAYER] = '{61, 62, 63, 64};
+  int beams[NLAYER] = first_layers('{61, 62, 63, 64});
   bit pps_step;
   string failures;
 

@@ -32,7 +32,7 @@ module gfh_tb_tests_ul_step_overlap;
   localparam int LAND2 = 500;  // the second after air of symbol 4 of y
   localparam int COUNT_AFTER = 1500;
 
-  int beams[NLAYER] = '{41, 42, 43, 44};
+  int beams[NLAYER] = first_layers('{41, 42, 43, 44});
   int gaps[$] = '{0, 5, 10, 20, 40};
   int spacings[$] = '{1370, 1395};
   bit pps_step;

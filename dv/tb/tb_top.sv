@@ -276,6 +276,13 @@ module tb_top;
   end
 
   // TEST SELECTION
+  // A run of the reduced layout sizes passes under a name of its own, as the register check does
+`ifdef GFH_LAYOUT_REDUCED
+  localparam string RUN_SUFFIX = "_reduced";
+`else
+  localparam string RUN_SUFFIX = "";
+`endif
+
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "none";
@@ -421,7 +428,7 @@ module tb_top;
       default: tb_fail("unknown test");
     endcase
 
-    $display("PASS %s", name);
+    $display("PASS %s%s", name, RUN_SUFFIX);
     $finish;
   end
 
