@@ -363,6 +363,7 @@ package gfh_tb_pkg;
                                           int start_sym, int num_sym, int section_id, int start_prb,
                                           int num_prb, int width, int beam);
     msg_hdr_t hdr;
+    bit [127:0] raw;
     /*verilator no_inline_task*/
     hdr = '0;
     hdr.version = MSG_VERSION;
@@ -380,7 +381,11 @@ package gfh_tb_pkg;
     hdr.num_prb = 16'(num_prb);
     hdr.width = 8'(width);
     hdr.beam_id = BEAM_W'(beam);
-    return hdr;
+    raw = hdr;
+
+    // The stream byte keeps the layout of the interface specification at every build
+    raw[119:112] = {5'd0, 1'(carrier), 2'(layer)};
+    return raw;
   endfunction
 
   function automatic bytes_t encode_frame(bit [127:0] hdr, bytes_t payload);

@@ -9,15 +9,17 @@ module gfh_tb_tests_dl;
   localparam int MARGIN = 1229;  // 2 us inside a window edge
 
   int beam_of_layer[NLAYER] = first_layers('{17, 100, 511, 1023});
+  int carrier = 0;  // carrier of the common steps
 
   // COMMON STEPS
-  // Reset, bring-up of carrier 0, weights of every layer's beam committed for the first slot, lock
+  // Reset, bring-up of the carrier, each layer's beam weights committed for the first slot, lock
   task automatic setup(int prb, int layers, int width, int first_sym, longint base_sec = 0,
                        int lead = LEAD);
     /*verilator no_inline_task*/
     tb_top.u_env.power_on();
-    tb_top.u_env.bringup(0, prb, layers, width);
-    for (int l = 0; l < NLAYER; l++) tb_top.u_env.weight_row_random(M_DL, 0, beam_of_layer[l]);
+    tb_top.u_env.bringup(carrier, prb, layers, width);
+    for (int l = 0; l < NLAYER; l++)
+      tb_top.u_env.weight_row_random(M_DL, carrier, beam_of_layer[l]);
     tb_top.u_env.commit(M_DL, slot_of_sym(first_sym));
     tb_top.u_env.lock_before(first_sym, lead, base_sec);
   endtask
@@ -34,8 +36,8 @@ module gfh_tb_tests_dl;
   task automatic send_sections(int first_sym, int num_sym, int layers, int prb, int gap = 0);
     /*verilator no_inline_task*/
     for (int l = 0; l < layers; l++)
-      tb_top.u_env.send_cplane(M_DL, 0, l, slot_of_sym(first_sym), first_sym % 14, num_sym, 5 + l,
-                               0, prb, beam_of_layer[l], gap);
+      tb_top.u_env.send_cplane(M_DL, carrier, l, slot_of_sym(first_sym), first_sym % 14, num_sym,
+                               5 + l, 0, prb, beam_of_layer[l], gap);
   endtask
 
   // Every layer's PRBs of a symbol, in frames of at most chunk PRBs
@@ -45,7 +47,7 @@ module gfh_tb_tests_dl;
       for (int p = 0; p < prb; p += chunk) begin
         int n;
         n = (prb - p < chunk) ? prb - p : chunk;
-        tb_top.u_env.send_uplane(0, l, sym_idx, p, n, gap);
+        tb_top.u_env.send_uplane(carrier, l, sym_idx, p, n, gap);
       end
     end
   endtask
@@ -58,7 +60,7 @@ module gfh_tb_tests_dl;
     if (need_signal && tb_top.u_phy.dl_nonzero_packets == 0)
       tb_fail("every radio TX packet was zero, so the check saw no signal");
     tb_top.u_env.check_model_counters("end of test");
-    if (clean) tb_top.u_env.check_dl_clean(0);
+    if (clean) tb_top.u_env.check_dl_clean(carrier);
     tb_top.u_env.check_time_steps();
   endtask
 
@@ -75,6 +77,13 @@ module gfh_tb_tests_dl;
     wait_open(first + 1);
     send_symbol(first + 1, NLAYER, 12, 5);
     finish(first + 1);
+  endtask
+
+  // CARRIER 1 ALONE
+  task automatic dl_carrier1();
+    /*verilator no_inline_task*/
+    carrier = 1;
+    dl_basic();
   endtask
 
   // RADIO TX BACKPRESSURE FROM THE PHY

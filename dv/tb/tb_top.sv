@@ -309,6 +309,7 @@ module tb_top;
       "csr_random": u_tests_csr.csr_random();
       // downlink
       "dl_basic": u_tests_dl.dl_basic();
+      "dl_carrier1": u_tests_dl.dl_carrier1();
       "dl_uplane_first": u_tests_dl.dl_uplane_first();
       "dl_phy_backpressure": u_tests_dl.dl_phy_backpressure();
       "eth_vlan": u_tests_dl.eth_vlan();
