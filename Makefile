@@ -49,11 +49,21 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # SIMULATION BUILDS
-$(BUILD)/top/Vtb_top: $(shell cat $(RTL_F) >/dev/null; find rtl dv/tb dv/model -name '*.sv' -o -name '*.c' -o -name '*.h' -o -name '*.f')
+TOP_DEPS := $(shell cat $(RTL_F) >/dev/null; find rtl dv/tb dv/model -name '*.sv' -o -name '*.c' -o -name '*.h' -o -name '*.f')
+TOP_SOURCES := -F $(RTL_F) $(MODEL_SV) $(wildcard dv/tb/*_pkg.sv) \
+	$(filter-out $(wildcard dv/tb/*_pkg.sv),$(wildcard dv/tb/*.sv)) $(MODEL_C) --top-module tb_top
+
+$(BUILD)/top/Vtb_top: $(TOP_DEPS)
 	mkdir -p $(BUILD)/top
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -o Vtb_top -F $(RTL_F) $(MODEL_SV) \
-		$(wildcard dv/tb/*_pkg.sv) $(filter-out $(wildcard dv/tb/*_pkg.sv),$(wildcard dv/tb/*.sv)) \
-		$(MODEL_C) --top-module tb_top
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -o Vtb_top $(TOP_SOURCES)
+
+# The top level at the reduced layout sizes, with the C model at the same sizes, at -O1 to keep the
+# build short
+REDUCED_FLAGS := $(subst OPT_FAST=$(SIM_OPT),OPT_FAST=-O1,$(SIM_FLAGS)) +define+GFH_LAYOUT_REDUCED \
+	-CFLAGS -DGFH_LAYOUT_REDUCED
+$(BUILD)/top_reduced/Vtb_top: $(TOP_DEPS)
+	mkdir -p $(BUILD)/top_reduced
+	$(VERILATOR) $(REDUCED_FLAGS) -Mdir $(BUILD)/top_reduced -o Vtb_top $(TOP_SOURCES)
 
 $(BUILD)/unit/%/Vtb: $(shell find rtl dv/unit dv/model -name '*.sv' -o -name '*.c' -o -name '*.h' -o -name '*.f')
 	mkdir -p $(BUILD)/unit/$*
@@ -63,10 +73,10 @@ $(BUILD)/unit/%/Vtb: $(shell find rtl dv/unit dv/model -name '*.sv' -o -name '*.
 sim-build: $(BUILD)/top/Vtb_top $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/Vtb)
 
 # TESTS
-# The unit testbenches and the register check build beside the top level, three builds at a time,
-# so that the 40-slot run starts sooner.
+# The unit testbenches, the register check and the reduced top level build beside the top level,
+# three builds at a time, so that the 40-slot run starts sooner.
 test:
-	$(MAKE) -j 3 sim-build regs-build
+	$(MAKE) -j 3 sim-build regs-build $(BUILD)/top_reduced/Vtb_top
 	dv/run_tests.sh $(BUILD) $(JOBS)
 
 .PHONY: regs-build

@@ -185,14 +185,16 @@ generate loops and derived widths follow the smaller sizes.
 
 - The layer and stream widths of the package follow ``NLAYER``, so a stream is still its carrier and
   layer side by side, and lane s of a unit serves layer s mod ``NLAYER`` of carrier s / ``NLAYER``.
-  The message header keeps its byte layout, and its reserved bits take up the narrower layer and
-  beam fields.
+  The message header keeps its length, and its reserved bits take up the narrower layer and beam
+  fields. The carrier bit of the stream byte moves from bit 2 to bit 1 with them, against the
+  interface specification, which ``dl_carrier1_reduced`` shows and is a known issue.
 - The CSR block refuses a carrier of more than two layers, as it refuses more than four at full size.
   Counters keep the register map and saturate at 4,095.
 - At 24 PRBs the 28 allocation rows of a section lane (672 bits) fall below the macro limit and are
   kept in flops. The other RAMs of these units stay in macros.
 - Verilator ``-Wall``, slang and the elaboration checks of ``make elab`` are clean with the define.
-  The top level and the unit testbenches are not simulated at these sizes.
+  ``make test`` runs three top-level tests at these sizes ("Top-level test plan", section "Reduced
+  layout sizes"). The unit testbenches are not run at them.
 
 The cells below are from the flow's synthesis step alone, the mapped count with macros and before
 the fan-out buffers, as in the synthesis note. The full-size column is that note's.

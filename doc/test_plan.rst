@@ -4,7 +4,8 @@ Top-level test plan
 The top-level testbench drives ``gfh_top`` through its ports only. Behavioural models stand in for the
 25GbE MAC, the lower PHY, the board timing block and the APB master, and every expected value comes
 from the C reference model over DPI. One Verilator build runs every test, selected with
-``+test=<name> +seed=<n>``. A run prints ``PASS <name>`` or ``FAIL <name>: <reason>`` and exits
+``+test=<name> +seed=<n>``, and a second build at the reduced layout sizes runs three tests
+("Reduced layout sizes"). A run prints ``PASS <name>`` or ``FAIL <name>: <reason>`` and exits
 non-zero on failure. A cycle watchdog ends a hung test as a failure. Runs start from random initial
 state (``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``).
 
@@ -155,7 +156,8 @@ Tests
        register map, and the uplink packets are compared as in ``ul_basic``.
      - APB access bound
    * - ``dl_basic``
-     - Bring-up, weights of 4 beams committed, C-plane then U-plane for 2 symbols, 4 layers.
+     - Bring-up, weights of a beam per layer committed, C-plane then U-plane for 2 symbols, on
+       every layer of the build (4, or 2 at the reduced layout sizes).
      - downlink path
    * - ``dl_uplane_first``
      - U-plane of 2 symbols before their C-plane.
@@ -963,6 +965,42 @@ The burst peak is the largest byte count at the MAC TX port in any 2 us window, 
 rate × 2 us + bucket. The rate is core cycles simulated per second of wall time over the whole run,
 and the second rate is per second of processor time, which other work on a shared machine changes
 far less. Both depend on the machine, so they are printed and not checked.
+
+Reduced layout sizes
+--------------------
+
+The CSR block, the jitter buffer and both weight stores are laid out at the reduced sizes of
+``GFH_LAYOUT_REDUCED`` (2 layers, 24 PRBs, 512 beams, 12-bit counters), so their netlists must pass a
+top-level test at those sizes. ``make test`` builds the top level a second time with the define,
+under ``top_reduced/`` in the build folder and at ``-O1`` to keep the build short. The C model takes
+the same sizes and the reset layer count from the define, and the testbench takes them from
+``gfh_pkg``. The register check ``regs_reduced`` also runs at these sizes.
+
+``dv/tb/tests_reduced.list`` names the tests of this build, with the seeds of ``tests.list``. Each
+reports as ``<name>_reduced``. Each configures one carrier, within the reduced sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Configuration
+     - Checks
+   * - ``dl_basic_reduced``
+     - 12 PRBs, 2 layers, 9-bit BFP, beams 17 and 100
+     - every carrier-symbol bit-exact with the model, model counters, clean DL counters
+   * - ``ul_basic_reduced``
+     - 8 PRBs, 2 layers, 9-bit BFP, UL beams 17, 100 and 101
+     - 6 UL packets bit-exact with the model, model counters
+   * - ``dl_carrier1_reduced``
+     - ``dl_basic`` on carrier 1 alone
+     - as ``dl_basic_reduced``
+
+``ul_basic_reduced`` fails on an assertion of the transmit scheduler, and ``dl_carrier1_reduced``
+on the position of the carrier bit in the stream byte. Both are listed as known issues. The other
+tests of ``tests.list`` are not run at these sizes.
+
+The testbench writes the stream byte of every message it sends with the layout of the interface
+specification, carrier in bit 2 and layer in bits 1:0, at both sizes.
 
 Coverage
 --------

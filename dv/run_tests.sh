@@ -35,6 +35,10 @@ export logs
     printf '%s\0%s\0' regs_reduced "$build/regs_reduced/gfh_regs_tb"
     printf '%s\0%s\0' model "python3 dv/model/model_check.py"
     printf '%s\0%s\0' numerics "python3 dv/model/numerics.py"
+    # Top-level tests at the reduced layout sizes
+    grep -v '^\s*#' dv/tb/tests_reduced.list | grep -v '^\s*$' | while read -r name seed; do
+      printf '%s\0%s\0' "${name}_reduced" "$build/top_reduced/Vtb_top +test=$name +seed=$seed +verilator+rand+reset+2 +verilator+seed+$seed"
+    done
   fi
   for dir in dv/unit/*/; do
     unit=$(basename "$dir")
