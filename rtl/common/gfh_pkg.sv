@@ -52,6 +52,7 @@ package gfh_pkg;
   localparam int unsigned LAYER_W = $clog2(NLAYER);
   localparam int unsigned ANT_W = 3;
   localparam int unsigned STREAM_W = CAR_W + LAYER_W;
+  localparam int unsigned HDR_LAYER_W = 2;  // header layer field at every size
 
   localparam int unsigned PRB_W = 9;
   localparam int unsigned NPRB_W = 9;  // PRB count 1..273
@@ -107,9 +108,9 @@ package gfh_pkg;
   typedef struct packed {
     logic [3:0] version;  // byte 0 high
     logic [3:0] msg_type;  // byte 0 low
-    logic [7-CAR_W-LAYER_W:0] stream_rsvd;  // byte 1
+    logic [7-CAR_W-HDR_LAYER_W:0] stream_rsvd;  // byte 1
     logic [CAR_W-1:0] carrier;
-    logic [LAYER_W-1:0] layer;
+    logic [HDR_LAYER_W-1:0] layer;
     logic [SEQ_W-1:0] seq_id;  // byte 2
     logic [FRAME_W-1:0] frame;  // byte 3
     logic [3:0] subframe;  // byte 4 high

@@ -209,7 +209,7 @@ module gfh_egr_builder
     msg.version    = MSG_VERSION;
     msg.msg_type   = MSG_UL_U;
     msg.carrier    = head.stream[STREAM_W-1];
-    msg.layer      = head.stream[LAYER_W-1:0];
+    msg.layer      = HDR_LAYER_W'(head.stream[LAYER_W-1:0]);
     msg.frame      = head_pos.frame;
     msg.subframe   = head_pos.subframe;
     msg.slot       = 4'(head_pos.slot);

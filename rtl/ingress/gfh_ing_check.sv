@@ -147,12 +147,13 @@ module gfh_ing_check
       p2_wait_r           <= p1_wait_r;
       p2_tagged_r         <= p1_tagged_r;
       p2_eth_ok_r         <= p1_eth_ok_r;
-      p2_unknown_r        <= !p1_fits_r || (p1_hdr_r.stream_rsvd != '0) || !(type_c || type_dl_u);
+      p2_unknown_r        <= !p1_fits_r || (p1_hdr_r.stream_rsvd != '0) ||
+          (int'(p1_hdr_r.layer) >= NLAYER) || !(type_c || type_dl_u);
       p2_fields_ok_r      <= fields_ok;
       p2_dl_u_r           <= type_dl_u;
       p2_hdr_r.msg_type   <= p1_hdr_r.msg_type;
       p2_hdr_r.carrier    <= p1_hdr_r.carrier;
-      p2_hdr_r.layer      <= p1_hdr_r.layer;
+      p2_hdr_r.layer      <= p1_hdr_r.layer[LAYER_W-1:0];
       p2_hdr_r.seq_id     <= p1_hdr_r.seq_id;
       p2_hdr_r.start_sym  <= p1_hdr_r.start_sym;
       p2_hdr_r.num_sym    <= p1_hdr_r.num_sym;
