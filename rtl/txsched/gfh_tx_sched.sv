@@ -55,8 +55,9 @@ module gfh_tx_sched
   // product rounded up, it gives the exact ceiling for every byte count below 2^17.
   localparam logic [31:0] LINE_MULT = 32'd844424930;
 
-  // Cycles from the now sample behind a queue key to the grant decision that uses it
-  localparam int unsigned KEY_AGE = 11;
+  // Cycles from the now sample behind a queue key to the grant decision that uses it, one per level
+  // of the EDF tree
+  localparam int unsigned KEY_AGE = 8 + STREAM_W;
 
   // Grants pause this long after a grant or a handshake, so that the in-flight count, the
   // available bytes and the store space seen by the next decision include it.
