@@ -185,11 +185,13 @@ generate loops and derived widths follow the smaller sizes.
 
 - The layer and stream widths of the package follow ``NLAYER``, so a stream is still its carrier and
   layer side by side, and lane s of a unit serves layer s mod ``NLAYER`` of carrier s / ``NLAYER``.
-  The message header keeps its length, and its reserved bits take up the narrower layer and beam
-  fields. The carrier bit of the stream byte moves from bit 2 to bit 1 with them, against the
-  interface specification, which ``dl_carrier1_reduced`` shows and is a known issue.
+  The message header keeps its byte layout. Its layer field stays two bits wide, and a layer past
+  ``NLAYER`` is an unknown stream. The reserved bits of the beam field take up the narrower beam
+  number.
 - The CSR block refuses a carrier of more than two layers, as it refuses more than four at full size.
-  Counters keep the register map and saturate at 4,095.
+  Counters saturate at 4,095. A per-stream counter of stream s sits where the register map puts
+  it, but s is carrier × 2 + layer, so the counters of carrier 1 take the places of layers 2 and 3
+  of carrier 0 in the map.
 - At 24 PRBs the 28 allocation rows of a section lane (672 bits) fall below the macro limit and are
   kept in flops. The other RAMs of these units stay in macros.
 - Verilator ``-Wall``, slang and the elaboration checks of ``make elab`` are clean with the define.

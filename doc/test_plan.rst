@@ -995,9 +995,7 @@ reports as ``<name>_reduced``. Each configures one carrier, within the reduced s
      - ``dl_basic`` on carrier 1 alone
      - as ``dl_basic_reduced``
 
-``ul_basic_reduced`` fails on an assertion of the transmit scheduler, and ``dl_carrier1_reduced``
-on the position of the carrier bit in the stream byte. Both are listed as known issues. The other
-tests of ``tests.list`` are not run at these sizes.
+The other tests of ``tests.list`` are not run at these sizes.
 
 The testbench writes the stream byte of every message it sends with the layout of the interface
 specification, carrier in bit 2 and layer in bits 1:0, at both sizes.

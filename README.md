@@ -200,15 +200,9 @@ period.
 - At the reduced layout sizes the top level runs only `dl_basic`, `ul_basic` and `dl_carrier1`, and
   the register check `regs_reduced` runs the CSR block. The other top-level tests and the unit
   testbenches are not run at those sizes.
-- `test:ul_basic_reduced` fails on the transmit scheduler's own assertion `a_slack`, which finds the
-  slack of a UL packet one cycle short of its expected value (17,479 for 17,480, at core cycle
-  115,042) in the reduced build. The configuration (carrier 0 at 8 PRBs, 2 layers, 9-bit BFP) is
-  within the reduced sizes, and `ul_basic` passes at full size. The cause is not known yet.
-- `test:dl_carrier1_reduced` fails because the reduced build does not take carrier 1 from bit 2 of
-  the stream byte, where the interface specification places it ("Framing", table "Message
-  header"). Its U-plane of carrier 1 (stream bytes 0x04 and 0x05, 12 PRBs, 2 layers) plays as zeros
-  where the model has data. The package's header type moves the carrier to bit 1 when the layer
-  field narrows to one bit. `dl_carrier1` passes at full size.
+- In the reduced build a stream is carrier × 2 + layer, where the register map numbers it
+  carrier × 4 + layer, so the per-stream counters of carrier 1 read at the places of layers 2 and 3
+  of carrier 0. The testbench and C model follow the build. No full-size register moves.
 - No test makes a UL section meet a capture whose configuration it does not fit, because the
   interface specification allows no sequence at the ports that does. The C model's drop of such a
   section (`TX_DROP_GRANT`) is checked by the model self-check alone, and the RTL rule by its
