@@ -185,14 +185,18 @@ generate loops and derived widths follow the smaller sizes.
 
 - The layer and stream widths of the package follow ``NLAYER``, so a stream is still its carrier and
   layer side by side, and lane s of a unit serves layer s mod ``NLAYER`` of carrier s / ``NLAYER``.
-  The message header keeps its byte layout, and its reserved bits take up the narrower layer and
-  beam fields.
+  The message header keeps its byte layout. Its layer field stays two bits wide, and a layer past
+  ``NLAYER`` is an unknown stream. The reserved bits of the beam field take up the narrower beam
+  number.
 - The CSR block refuses a carrier of more than two layers, as it refuses more than four at full size.
-  Counters keep the register map and saturate at 4,095.
+  Counters saturate at 4,095. A per-stream counter of stream s sits where the register map puts
+  it, but s is carrier × 2 + layer, so the counters of carrier 1 take the places of layers 2 and 3
+  of carrier 0 in the map.
 - At 24 PRBs the 28 allocation rows of a section lane (672 bits) fall below the macro limit and are
   kept in flops. The other RAMs of these units stay in macros.
 - Verilator ``-Wall``, slang and the elaboration checks of ``make elab`` are clean with the define.
-  The top level and the unit testbenches are not simulated at these sizes.
+  ``make test`` runs three top-level tests at these sizes ("Top-level test plan", section "Reduced
+  layout sizes"). The unit testbenches are not run at them.
 
 The cells below are from the flow's synthesis step alone, the mapped count with macros and before
 the fan-out buffers, as in the synthesis note. The full-size column is that note's.

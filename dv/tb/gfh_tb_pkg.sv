@@ -55,6 +55,16 @@ package gfh_tb_pkg;
     return jumbo_mtu ? k_jumbo[width-8] : k_small[width-8];
   endfunction
 
+  // A per-layer list written for four layers, cut to the layers of the build
+  typedef int layer_list_t[NLAYER];
+
+  function automatic layer_list_t first_layers(int full[4]);
+    layer_list_t list;
+    /*verilator no_inline_task*/
+    for (int l = 0; l < NLAYER; l++) list[l] = full[l];
+    return list;
+  endfunction
+
   function automatic void tb_note(string msg);
     /*verilator no_inline_task*/
     if (verbose > 0) $display("[%0d] %s", cyc_now(), msg);
@@ -353,6 +363,7 @@ package gfh_tb_pkg;
                                           int start_sym, int num_sym, int section_id, int start_prb,
                                           int num_prb, int width, int beam);
     msg_hdr_t hdr;
+    bit [127:0] raw;
     /*verilator no_inline_task*/
     hdr = '0;
     hdr.version = MSG_VERSION;
@@ -370,7 +381,11 @@ package gfh_tb_pkg;
     hdr.num_prb = 16'(num_prb);
     hdr.width = 8'(width);
     hdr.beam_id = BEAM_W'(beam);
-    return hdr;
+    raw = hdr;
+
+    // The stream byte keeps the layout of the interface specification at every build
+    raw[119:112] = {5'd0, 1'(carrier), 2'(layer)};
+    return raw;
   endfunction
 
   function automatic bytes_t encode_frame(bit [127:0] hdr, bytes_t payload);

@@ -276,6 +276,13 @@ module tb_top;
   end
 
   // TEST SELECTION
+  // A run of the reduced layout sizes passes under a name of its own, as the register check does
+`ifdef GFH_LAYOUT_REDUCED
+  localparam string RUN_SUFFIX = "_reduced";
+`else
+  localparam string RUN_SUFFIX = "";
+`endif
+
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "none";
@@ -302,6 +309,7 @@ module tb_top;
       "csr_random": u_tests_csr.csr_random();
       // downlink
       "dl_basic": u_tests_dl.dl_basic();
+      "dl_carrier1": u_tests_dl.dl_carrier1();
       "dl_uplane_first": u_tests_dl.dl_uplane_first();
       "dl_phy_backpressure": u_tests_dl.dl_phy_backpressure();
       "eth_vlan": u_tests_dl.eth_vlan();
@@ -421,7 +429,7 @@ module tb_top;
       default: tb_fail("unknown test");
     endcase
 
-    $display("PASS %s", name);
+    $display("PASS %s%s", name, RUN_SUFFIX);
     $finish;
   end
 
