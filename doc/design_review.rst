@@ -443,3 +443,23 @@ shows that the behaviour holds.
        "Clock crossings"), the core period is 1,627.604 ps, and every check takes setup and hold at
        both corners.
      - ``make synth``, ``make pnr`` (the layout check)
+   * - The reduced layout build narrowed the message header's layer field with its layer count, so
+       the carrier bit of the stream byte moved from bit 2 to bit 1 and every carrier 1 message of
+       that build went to a carrier 0 stream.
+     - medium
+     - The header keeps a two-bit layer field at every size, and a layer past the build's count is
+       an unknown stream.
+     - ``dl_carrier1_reduced``
+   * - The transmit scheduler's key age was fixed at the depth of an eight-stream EDF tree, so in the
+       reduced build, with four streams, every grant's slack was one cycle short.
+     - low
+     - The key age follows the stream width.
+     - ``ul_basic_reduced`` (assertion ``a_slack``)
+   * - The glue runs of both section tables and of the UL capture missed setup at the core clock,
+       because a lane's list entry, the count request and hold fan-out, and the capture buffer's
+       read mux each crossed the whole unit in the cycle of a RAM read or a port.
+     - medium
+     - The UL list entry is registered beside each lane (list latency 3), every lane has its own
+       count request and hold registers, and the capture buffer word is registered beside its bank
+       with the bank mux after it.
+     - ``make pnr`` (the glue runs, not repeated yet), every section and UL test

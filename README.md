@@ -204,6 +204,15 @@ period.
 - In the reduced build a stream is carrier × 2 + layer, where the register map numbers it
   carrier × 4 + layer, so the per-stream counters of carrier 1 read at the places of layers 2 and 3
   of carrier 0. The testbench and C model follow the build. No full-size register moves.
+- The rebuilt `ul_late_long_section` writes its 14-symbol section whole before the step, so no
+  test has a section whose writes are still running when a step passes its first symbol. The
+  tests `ul_late_after_strobe`, `ul_late_step_past` and the first round of
+  `ul_section_after_capture` send their target 6 cycles before N, and the counter cannot tell a
+  rejection on arrival from one at T, so the T that they read from `o_irq` may not be the
+  target's.
+- The map lookup path of the section tables has the shape that the list path had: a lane's map RAM
+  and its entry mux cross the lane grid to the lookup result register in one cycle. No glue run has
+  timed it yet.
 - No test makes a UL section meet a capture whose configuration it does not fit, because the
   interface specification allows no sequence at the ports that does. The C model's drop of such a
   section (`TX_DROP_GRANT`) is checked by the model self-check alone, and the RTL rule by its
