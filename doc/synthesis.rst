@@ -191,26 +191,24 @@ report these figures, and the layout check fails on a negative slack or an open 
 Results
 -------
 
-The figures below are from ``make synth`` on commit e09af04, with every one of the 15 runs made on
-that commit, one unit at a time (``make -f syn/synth.mk SYNTH_UNITS=<unit>``). The runs took
-50 min 48 s in all beside two layout runs and test builds, with at most 2.2 GB in one process (the UL
-section table).
+The figures below are from one call of ``make synth`` on commit 8130402, which made all 15 runs two
+at a time at the 1,627.604 ps core period, with the crossing bounds and both corners. It took
+1 h 10 min beside layout runs and test builds, with at most 2.3 GB in one process. The 15 runs add
+up to 1,016,084 cells and 768 macros, one run for every unit instance of the top level.
 
-Twelve units gave the cells and slacks of their previous runs again. Three have new figures:
+Every unit meets setup at both corners, the closest the transmit scheduler with 253.0 ps at WC. Two
+units fail hold at BC by 6.6 ps, both at input ports that write a register file directly:
 
-- ``gfh_csr`` (53,205 cells, 260.3 ps) now has its worst path from the time base (``i_tb``) straight
-  through to the new ``o_car_load`` output, the carrier schedule change a cycle ahead. The path has no
-  register in the unit, so it takes the 20 % budget on both sides, and ``make sta-top`` times it with
-  its real ends.
-- ``gfh_tx_sched`` (29,200 cells, 253.3 ps) still has its worst path from the shaper settings
-  (``i_cfg``) through an OR chain into ``cap_threshold_r`` of ``gfh_shaper``. That module has not
-  changed, so the slack follows the mapping of the rest of the flattened unit.
-- ``gfh_ul_capture`` (107,609 cells, 482.0 ps) now has its worst path from ``i_buf_word`` through the
-  bank select into the chip enable of a capture buffer macro.
+- ``gfh_ingress``, 62 endpoints, from ``i_tb`` into the side FIFO of ``gfh_ing_store``
+- ``gfh_playout``, 274 endpoints, from ``i_bf_y`` into the play-out FIFO
 
-Setup is at WC and hold at BC. A slack is the worst over the unit in picoseconds, and the hold column
-gives the MAC clock in parentheses where a unit has one. Cells are the mapped Yosys count, macros
-included, before the fan-out buffers.
+The port arrives at 43 ps at BC against the macro's 50 ps hold. In the design both ports are driven by
+flops of another unit, and ``make sta-top`` times them with those drivers (next section). Every other
+hold slack is positive at both corners.
+
+A slack is the worst over the unit in picoseconds, with the MAC clock in parentheses where a unit has
+one, and the crossing paths are left out (below). Cells are the mapped Yosys count, macros included,
+before the fan-out buffers. The last column counts failing endpoints over both corners.
 
 .. list-table::
    :header-rows: 1
@@ -218,149 +216,252 @@ included, before the fan-out buffers.
    * - Unit
      - Cells
      - Macros
-     - Setup slack, core
-     - Setup slack, MAC
-     - Failing setup endpoints
-     - Hold slack
-     - Failing hold endpoints
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Failing endpoints (setup, hold)
    * - ``gfh_time_base``
      - 6,231
      - 0
-     - 707.7
-     -
-     - 0
+     - 707.3
+     - 1,122.5
+     - 35.9
      - 33.2
-     - 0
+     - 0, 0
    * - ``gfh_csr``
-     - 53,205
+     - 54,100
      - 0
-     - 260.3
-     -
-     - 0
+     - 334.5
+     - 671.8
+     - 42.2
      - 35.7
-     - 0
+     - 0, 0
    * - ``gfh_ingress``
      - 24,515
      - 6
-     - 625.6
-     - 1,671.6
-     - 0
+     - 625.3 (MAC 1,671.6)
+     - 985.8 (MAC 1,863.4)
+     - 7.8 (MAC 15.9)
      - −6.6 (MAC 23.7)
-     - 62
+     - 0, 62
    * - ``gfh_bfp_decomp``
      - 12,833
      - 0
-     - 739.6
-     -
-     - 0
+     - 739.3
+     - 941.8
+     - 31.2
      - 31.1
-     - 0
+     - 0, 0
    * - ``gfh_sect_table``
-     - 127,703
+     - 130,471
      - 272
-     - 498.4
-     -
-     - 0
+     - 522.3
+     - 872.4
+     - 15.9
      - 10.4
-     - 0
+     - 0, 0
    * - ``gfh_sect_table_dl``
-     - 109,029
+     - 109,318
      - 160
-     - 467.3
-     -
-     - 0
+     - 478.1
+     - 913.1
+     - 15.9
      - 10.4
-     - 0
+     - 0, 0
    * - ``gfh_dl_jb``
      - 151,094
      - 160
-     - 451.2
-     -
-     - 0
+     - 450.8
+     - 953.5
+     - 12.6
      - 22.1
-     - 0
+     - 0, 0
    * - ``gfh_weight_store``
      - 56,395
      - 16
-     - 475.1
-     -
-     - 0
+     - 474.8
+     - 910.8
+     - 18.1
      - 24.5
-     - 0
+     - 0, 0
    * - ``gfh_weight_store_ul``
      - 58,825
      - 16
-     - 495.7
-     -
-     - 0
+     - 495.4
+     - 918.6
+     - 18.1
      - 24.5
-     - 0
+     - 0, 0
    * - ``gfh_dl_beamformer``
      - 112,532
      - 0
-     - 510.1
-     -
-     - 0
+     - 509.7
+     - 1,100.8
+     - 15.9
      - 23.7
-     - 0
+     - 0, 0
    * - ``gfh_ul_combiner``
      - 114,977
      - 0
-     - 608.3
-     -
-     - 0
+     - 607.9
+     - 1,143.6
+     - 15.9
      - 23.7
-     - 0
+     - 0, 0
    * - ``gfh_playout``
      - 22,302
      - 6
-     - 422.7
-     -
-     - 0
+     - 422.3
+     - 951.7
+     - 7.8
      - −6.6
-     - 274
+     - 0, 274
    * - ``gfh_ul_capture``
-     - 107,609
+     - 107,907
      - 112
-     - 482.0
-     -
-     - 0
-     - 15.1
-     - 0
+     - 453.7
+     - 843.5
+     - 15.9
+     - 15.3
+     - 0, 0
    * - ``gfh_tx_sched``
      - 29,200
      - 16
-     - 253.3
-     -
-     - 0
+     - 253.0
+     - 811.3
+     - 15.9
      - 9.4
-     - 0
+     - 0, 0
    * - ``gfh_egress``
      - 25,384
      - 4
-     - 369.5
-     - 1,588.2
-     - 0
+     - 369.2 (MAC 1,588.2)
+     - 890.1 (MAC 1,832.6)
+     - 12.6 (MAC 70.7)
      - 22.1 (MAC 36.7)
-     - 0
+     - 0, 0
 
-On commit e09af04 the 15 runs add up to 1,011,834 cells and 768 macros, one run for every unit
-instance of the top level.
 
-Both section tables changed after commit e09af04 (commits b96ad79 and ef718c6, which register the
-list valid, the record counts and the window compares of the arrival checks). On commit 5a15c3e the
-UL table has 127,563 cells, 483.0 ps of setup slack and 10.4 ps of hold slack, with its worst path
-from ``i_cons_slot`` into ``list1_valid_r``, and the DL table has 108,907 cells, 485.8 ps and 10.4 ps,
-with its worst path from ``i_cons_slot`` into ``next_old_r``. These two runs are not in the table
-above, and ``make sta-top`` and the X check have not run on their netlists.
+Against the runs at the former 1,628 ps period (commit e09af04), eleven units keep their cells, and
+their slacks are smaller by the 0.4 ps of the period. Four units have new figures:
+
+- ``gfh_csr`` (54,100 cells, 334.5 ps) still has its worst path from the time base (``i_tb``)
+  straight through to ``o_car_load``. The path has no register in the unit, so it takes the 20 %
+  budget on both sides, and ``make sta-top`` times it with its real ends.
+- ``gfh_sect_table`` (130,471 cells, 522.3 ps) now has its worst path from ``i_cons_slot`` into
+  ``list1_valid_r``, and ``gfh_sect_table_dl`` (109,318 cells, 478.1 ps) from ``i_cons_slot`` into
+  ``next_old_r``.
+- ``gfh_ul_capture`` (107,907 cells, 453.7 ps) now has its worst path from ``i_buf_prb`` through the
+  bank select into a capture buffer macro.
+
+The transmit scheduler keeps its worst path from the shaper settings (``i_cfg``) through an OR chain
+into ``cap_threshold_r`` of ``gfh_shaper`` (253.0 ps). Setup at BC and hold at WC were not reported
+before. Setup at BC leaves at least 671.8 ps (the CSR block), and hold at WC at least 7.8 ps (the two
+register-file inputs above).
+
+The flow warns 28 times per run (STA-1111) that the fast-corner library of the platform has a
+non-unate arc on its XOR, XNOR and half-adder cells that the slow-corner library lacks. Their unate arcs
+are in both libraries, so these cells are still timed at BC.
+
+Crossing groups
+~~~~~~~~~~~~~~~
+
+Only the ingress and the egress hold both clocks. Every crossing path of both takes its bound, no
+crossing endpoint is open, and every group meets both delays at both corners. Slacks are in
+picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - From, to
+     - Group (start register)
+     - Max WC
+     - Max BC
+     - Min WC
+     - Min BC
+     - Endpoints
+   * - ``gfh_ingress``
+     - core, MAC
+     - ``u_cross_fifo.rd_gray_r``
+     - 1,420.4
+     - 1,530.8
+     - 104.3
+     - 51.5
+     - 5
+   * - ``gfh_ingress``
+     - MAC, core
+     - ``u_cross_fifo.mem_r``
+     - 4,539.6
+     - 4,722.1
+     - 228.0
+     - 110.7
+     - 74
+   * - ``gfh_ingress``
+     - MAC, core
+     - ``u_cross_fifo.wr_gray_r``
+     - 2,374.6
+     - 2,475.0
+     - 102.4
+     - 50.5
+     - 5
+   * - ``gfh_egress``
+     - core, MAC
+     - ``u_crossing.mem_r``
+     - 7,096.1
+     - 7,401.4
+     - 212.1
+     - 103.6
+     - 77
+   * - ``gfh_egress``
+     - core, MAC
+     - ``u_crossing.wr_gray_r``
+     - 1,437.7
+     - 1,540.5
+     - 102.4
+     - 50.5
+     - 5
+   * - ``gfh_egress``
+     - MAC, core
+     - ``u_crossing.rd_gray_r``
+     - 2,374.0
+     - 2,474.7
+     - 104.3
+     - 51.5
+     - 5
+   * - ``gfh_egress``
+     - MAC, core
+     - ``u_mac_side.done_bin_r``
+     - 2,377.2
+     - 2,476.2
+     - 136.4
+     - 66.8
+     - 1
+   * - ``gfh_egress``
+     - MAC, core
+     - ``u_mac_side.o_done_gray``
+     - 2,414.3
+     - 2,494.2
+     - 100.2
+     - 48.9
+     - 1
+
+The tightest maximum delay is the Gray pointer of the ingress read side into the MAC domain, 1,420.4 ps
+within its 1,627.604 ps bound, and the tightest minimum delay is the completion count of egress, 48.9 ps
+at BC.
+
+Multiplier stages
+~~~~~~~~~~~~~~~~~
 
 The beamformer and combiner build each multiply of ``gfh_cmac`` from radix-4 Booth partial products
-and a carry-save tree. Their worst paths are the stage-2 add of sum and carry into ``prod_r``. Stage 1,
-from the operand registers through the partial products and the compressor tree to
-``partial_sum_r`` and ``partial_carry_r``, is not among their three worst paths, and we timed it with
-a report of its endpoints alone on the netlists of commit 758dfac, which give the same cells and
-slacks as those of commit e09af04. Synthesis merges the equal sample registers of the four chains, so
-a stage-1 path can start in one chain and end in another.
+and a carry-save tree. Their worst paths are the stage-2 add of sum and carry into ``prod_r``, with
+the same start and end points as at the former period. Stage 1, from the operand registers through the
+partial products and the compressor tree to ``partial_sum_r`` and ``partial_carry_r``, is not among
+their three worst paths. We timed it with a report of its endpoints alone on the netlists of commit
+758dfac at the former 1,628 ps period, which have the same cells as those of commit 8130402, and have
+not repeated that report. Synthesis merges the equal sample registers of the four chains, so a stage-1
+path can start in one chain and end in another.
 
 .. list-table::
    :header-rows: 1
@@ -368,30 +469,28 @@ a stage-1 path can start in one chain and end in another.
    * - Unit
      - Start point
      - End point
-     - Slack (ps)
+     - Setup WC (ps)
+     - Run
    * - ``gfh_dl_beamformer``
      - ``g_lane[0].u_chain.g_stage[1].u_cmac.partial_sum_r[1][2]``
      - ``g_lane[0].u_chain.g_stage[1].u_cmac.prod_r[1][30]``
-     - 510.1
+     - 509.7
+     - ``make synth``, 8130402
    * - ``gfh_dl_beamformer``
      - ``g_lane[1].u_chain.g_stage[3].u_cmac.a_r[27]``
      - ``g_lane[0].u_chain.g_stage[3].u_cmac.partial_carry_r[1][23]``
      - 718.0
+     - endpoint report, 758dfac, 1,628 ps
    * - ``gfh_ul_combiner``
      - ``g_layer[3].u_chain.g_stage[2].u_cmac.partial_sum_r[2][2]``
      - ``g_layer[3].u_chain.g_stage[2].u_cmac.prod_r[2][31]``
-     - 608.3
+     - 607.9
+     - ``make synth``, 8130402
    * - ``gfh_ul_combiner``
      - ``g_layer[3].u_chain.g_stage[0].u_cmac.a_r[29]``
      - ``g_layer[2].u_chain.g_stage[0].u_cmac.partial_carry_r[1][23]``
      - 737.8
-
-The UL section table takes its worst path from a row write address of a lane into its section
-counts (``sect_cnt_r``), and the DL table from ``i_cons_slot`` into ``next_old_r``. Every unit meets
-setup with at least 253 ps to spare. The hold failures are all input ports that write a register file
-directly: ``i_tb`` into the ingress side FIFO, and ``i_bf_y`` and ``i_bf_user`` into the play-out
-FIFO. The port arrives at 43 ps against the macro's 50 ps hold. In the design these ports are driven
-by flops, and with their real drivers both paths meet hold (next section).
+     - endpoint report, 758dfac, 1,628 ps
 
 Paths between units
 -------------------
@@ -404,13 +503,13 @@ netlists of ``make synth``, and runs outside CI.
   is the glue of the top level, 3,497 cells: the OR trees that merge the counter and interrupt events,
   and the split of the C-plane record valid by direction.
 - ``syn/sta_top.tcl`` links the glue and the 15 unit netlists (``1_2_yosys.v`` of each run) under
-  ``gfh_top`` in OpenROAD, flat, 1,015,331 cells in all. Every instance takes the run with its own
+  ``gfh_top`` in OpenROAD, flat, 1,019,581 cells in all on commit 8130402. Every instance takes the run with its own
   parameters, so ``u_dl_sect_table`` and ``u_ul_weights`` take the ``gfh_sect_table_dl`` and
   ``gfh_weight_store_ul`` netlists, renamed. The Verilog reader takes no parameter lists, so
   ``syn/synth.mk`` strips them from the glue netlist.
 - ``syn/constraint.sdc`` is read at the top ports, so both clocks and all port delays are those of the
   block. ``repair_design -pre_placement`` then buffers the whole design as in the unit runs, which adds
-  171,052 buffers.
+  171,210 buffers.
 - Every top-level net is traced from the unit pins that it reaches, back through the glue cells, to
   the unit pins or input ports that drive it. For every pair of driving and receiving unit, OpenSTA
   reports the paths through the driving pins and then the receiving pins, setup and hold at WC and
@@ -418,10 +517,145 @@ netlists of ``make synth``, and runs outside CI.
   A path that passes a unit without a register counts for both of its crossings.
 
 The figures of every pair go to ``top_timing.txt`` and the worst setup and hold path of every pair to
-``top_paths.txt``, in ``build/synth/gfh_top_glue/reports/asap7/gfh_top_glue/base/``. The run below is
-``make sta-top`` on commit e09af04, on the 15 unit netlists of the table above and the glue
-synthesized on the same commit (3,497 cells). It took 16 min 41 s on one job, with at most 7.1 GB,
-and linked 1,186,368 cells once buffered.
+``top_paths.txt``, in ``build/synth/gfh_top_glue/reports/asap7/gfh_top_glue/base/``. The crossing
+groups and the worst setup and hold slack of the whole design follow the pairs.
+
+At the current period
+~~~~~~~~~~~~~~~~~~~~~
+
+``make sta-top`` on commit 8130402, on the 15 unit netlists of the table above and the glue
+synthesized on the same commit (3,497 cells), did not finish. It linked 1,190,776 cells once
+buffered and then reported each pair in about 1.4 minutes on the shared machine, four checks a pair.
+At that pace the whole run would have taken about two hours, and it was stopped by hand after
+34 min (at most 7.1 GB), with 14 pairs reported: the input ports of the top level into 14 units.
+The input ports into ``u_ul_weights``, every pair between units, the output ports, the crossing
+groups and the whole-design slacks were not reached, so the check is a failure until a full run
+passes.
+
+Every reported pair meets setup and hold at both corners, with no failing endpoint. The closest are
+the core reset into egress for setup (435.0 ps at WC) and the core reset into the jitter buffer and
+egress for hold (12.6 ps at WC). Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Driving
+     - Receiving unit
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+     - Failing endpoints
+   * - input ports
+     - ``u_bfp_decomp``
+     - 752.5
+     - 1,045.9
+     - 31.2
+     - 31.1
+     - 0
+   * - input ports
+     - ``u_csr``
+     - 874.9
+     - 1,104.7
+     - 44.2
+     - 36.1
+     - 0
+   * - input ports
+     - ``u_dl_beamformer``
+     - 1,260.0
+     - 1,282.8
+     - 38.2
+     - 33.8
+     - 0
+   * - input ports
+     - ``u_dl_jb``
+     - 750.0
+     - 1,034.0
+     - 12.6
+     - 22.1
+     - 0
+   * - input ports
+     - ``u_dl_sect_table``
+     - 976.0
+     - 1,147.9
+     - 99.3
+     - 63.5
+     - 0
+   * - input ports
+     - ``u_dl_weights``
+     - 921.9
+     - 1,124.7
+     - 163.2
+     - 96.4
+     - 0
+   * - input ports
+     - ``u_egress``
+     - 435.0
+     - 890.1
+     - 12.6
+     - 22.1
+     - 0
+   * - input ports
+     - ``u_ingress``
+     - 900.6
+     - 1,107.4
+     - 15.9
+     - 23.7
+     - 0
+   * - input ports
+     - ``u_playout``
+     - 805.4
+     - 1,067.4
+     - 126.7
+     - 78.6
+     - 0
+   * - input ports
+     - ``u_time_base``
+     - 1,049.7
+     - 1,183.5
+     - 35.9
+     - 33.2
+     - 0
+   * - input ports
+     - ``u_tx_sched``
+     - 914.8
+     - 1,117.4
+     - 124.7
+     - 75.1
+     - 0
+   * - input ports
+     - ``u_ul_capture``
+     - 795.7
+     - 963.9
+     - 15.9
+     - 23.7
+     - 0
+   * - input ports
+     - ``u_ul_combiner``
+     - 1,192.0
+     - 1,248.8
+     - 31.2
+     - 31.1
+     - 0
+   * - input ports
+     - ``u_ul_sect_table``
+     - 949.6
+     - 1,131.2
+     - 99.8
+     - 63.8
+     - 0
+
+The hold failures of the ingress and play-out runs, and the paths through ``o_car_load`` of the
+CSR block, lie on pairs between units, which this run did not reach. At this period they have no
+figure with their real drivers.
+
+At the former period
+~~~~~~~~~~~~~~~~~~~~
+
+The run below is ``make sta-top`` on commit e09af04, at the former 1,628 ps period with setup at WC
+and hold at BC only, on the netlists of that commit and the glue synthesized on it (3,497 cells). It
+took 16 min 41 s on one job, with at most 7.1 GB, and linked 1,186,368 cells once buffered. It is
+the latest figure for every pair between units.
 
 Every crossing meets setup at WC and hold at BC, and no endpoint fails. Slacks are in picoseconds, and
 the last two rows take the ports of the top level together.
