@@ -41,48 +41,65 @@ with an unknown enable writes X. Verilator turns the X of the models into random
 Netlists of the runs
 --------------------
 
-The latest runs are on the netlists of ``make synth`` on commit e09af04, all 15 units and the glue of
-``gfh_top`` (synthesis note, "Results"), with the RTL of that commit around them. A unit whose
-netlist did not run a top-level test on that commit is listed with its last build under "Top-level
-tests".
+The latest runs are on the netlists of ``make synth`` on commit 8130402 (synthesis note, "Results"),
+with the RTL of that commit for the units that ran as RTL. Each build ran on one job
+(``JOBS=1``), at most two at a time, beside layout runs that held up to 11 GB. The default build
+was stopped twice by hand when free memory fell to 1.5 GB and to 0.2 GB, and its finished blocks
+were kept when it was started again. The jitter buffer build needs 7.5 GB in one process and the X check 11 GB, and
+neither fitted beside the other builds and the layout runs, so neither ran on this commit. The
+weight store build was not started for lack of time. A unit
+whose netlist has not run a top-level test on commit 8130402 is listed with its last build under
+"Top-level tests".
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Netlists
-     - RTL of the other units
+     - Commit
      - Result
    * - ``dl_basic`` and ``ul_basic``
+     - the nine default units
+     - 8130402
+     - both pass
+   * - ``dl_basic`` and ``ul_basic``
      - ``gfh_csr``
-     - e09af04
+     - 8130402
      - both pass
    * - ``dl_basic`` and ``ul_basic``
      - ``gfh_tx_sched``, ``gfh_ul_capture``
-     - e09af04
+     - 8130402
      - both pass
    * - ``dl_basic`` and ``ul_basic``
      - ``gfh_sect_table``, ``gfh_sect_table_dl``
-     - e09af04
+     - 8130402
      - both pass
    * - ``dl_basic`` and ``ul_basic``
-     - ``gfh_sect_table``, ``gfh_sect_table_dl``
-     - 5a15c3e
-     - both pass
+     - ``gfh_weight_store``, ``gfh_weight_store_ul``
+     - 8130402
+     - not run
+   * - ``dl_basic`` and ``ul_basic``
+     - ``gfh_dl_jb``
+     - 8130402
+     - not run
    * - X check
      - glue and all 15 unit runs
-     - none
+     - 8130402
+     - not run
+   * - X check
+     - glue and all 15 unit runs
+     - e09af04, former 1,628 ps period
      - passes
 
 Top-level tests
 ---------------
 
 ``make gate`` builds the RTL top with the units of ``GATE_UNITS`` as netlists and the others as RTL.
-By default these are nine units, 401,179 cells or 40 % of the 1,011,834 cells of the synthesis
+By default these are nine units, 402,074 cells or 40 % of the 1,016,084 cells of the synthesis
 table:
 
 - ``gfh_time_base`` (6,231 cells)
-- ``gfh_csr`` (53,205 cells)
+- ``gfh_csr`` (54,100 cells)
 - ``gfh_ingress`` (24,515 cells)
 - ``gfh_bfp_decomp`` (12,833 cells)
 - ``gfh_dl_beamformer`` (112,532 cells)
@@ -116,11 +133,10 @@ itself. ``JOBS`` sets how many blocks are verilated and compiled at once, and ea
 takes about 3 GB.
 
 Each build ran through the ``gate-test`` target of ``syn/gate.mk`` in its own folder, for example
-``make -f syn/gate.mk JOBS=2 GATE_DIR=build/gate_csr GATE_UNITS=gfh_csr gate-test``. Both tests ran
-on the seeds of ``dv/tb/tests.list`` (11 and 31) and simulated 189 us and 257 us. The table gives
-the latest build of every unit. The units of a build on an older commit have the same cells and
-slacks on commit e09af04, apart from the CSR block, transmit scheduler and UL capture, which ran again
-on commit e09af04.
+``make -f syn/gate.mk JOBS=1 GATE_DIR=build/gate_csr GATE_UNITS=gfh_csr gate-test``, and the default
+build in ``build/gate``. Both tests ran on the seeds of ``dv/tb/tests.list`` (11 and 31) and simulated
+189 us and 257 us. The table gives the latest build of every unit. The units of a build on an older
+commit have the same cells on commit 8130402.
 
 .. list-table::
    :header-rows: 1
@@ -131,36 +147,30 @@ on commit e09af04.
      - ``ul_basic``
      - Build time
      - Peak memory of the build
+   * - the nine default units
+     - 8130402
+     - passes (214.7 s)
+     - passes (286.9 s)
+     - 25 min 20 s on one job, after the restart
+     - 3.5 GB
    * - ``gfh_csr``
-     - e09af04
-     - passes (8.2 s)
-     - passes (10.7 s)
-     - 2 min 13 s on two jobs
-     - 1.0 GB
+     - 8130402
+     - passes (19.8 s)
+     - passes (21.0 s)
+     - 5 min 37 s on one job
+     - 1.1 GB
    * - ``gfh_tx_sched``, ``gfh_ul_capture``
-     - e09af04
-     - passes (15.3 s)
-     - passes (21.6 s)
-     - 4 min 0 s on two jobs
+     - 8130402
+     - passes (26.2 s)
+     - passes (40.2 s)
+     - 9 min 56 s on one job
      - 2.2 GB
    * - ``gfh_sect_table``, ``gfh_sect_table_dl``
-     - e09af04
-     - passes (20.0 s)
-     - passes (28.2 s)
-     - 5 min 16 s on two jobs
-     - 2.8 GB
-   * - ``gfh_dl_beamformer``, ``gfh_ul_combiner``
-     - 758dfac
-     - passes (146.0 s)
-     - passes (157.0 s)
-     - 15 min 46 s on two jobs
+     - 8130402
+     - passes (90.6 s)
+     - passes (126.0 s)
+     - 25 min 10 s on one job
      - 2.9 GB
-   * - ``gfh_tx_sched``, ``gfh_egress``, ``gfh_ul_capture``
-     - 758dfac
-     - passes (31.3 s)
-     - passes (47.6 s)
-     - 12 min 31 s on one job
-     - 2.3 GB
    * - ``gfh_weight_store``, ``gfh_weight_store_ul``
      - 156cc9e
      - passes (26.8 s)
@@ -173,18 +183,11 @@ on commit e09af04.
      - passes (60.9 s)
      - 22 min 27 s
      - 7.5 GB
-   * - the nine default units
-     - f0e1d72
-     - passes (157.0 s)
-     - passes (204.2 s)
-     - 30 min 51 s on one job
-     - not recorded
 
 Test times are processor time. Build times are wall time of the block builds on a machine shared
 with two detailed routes and other builds, and peak memory is that of the largest single process of
 the block builds. In ``ul_basic`` the transmit scheduler and egress sent 6 frames to the MAC model. The
-time base, ingress, decompressor and play-out last ran as netlists in the default build of commit
-f0e1d72. The jitter buffer build needed 7.5 GB in one process, far more than the other blocks, so it
+weight stores and the jitter buffer last ran as netlists on commit 156cc9e. The jitter buffer build needed 7.5 GB in one process, far more than the other blocks, so it
 should not run beside another large build. Both tests write random weights and commit them before the
 first slot, so the weight store netlists took APB writes, a commit and the reads of the beamformer and
 combiner. No fault was found in any of these builds.
@@ -259,8 +262,8 @@ edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
    * - ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``
      - known
 
-``make -f syn/gate.mk gate-xcheck`` passes on the netlists of commit e09af04, the 15 unit runs of the
-synthesis table and the glue of ``make sta-top`` on the same commit, and every control output is known
+``make -f syn/gate.mk gate-xcheck`` has not run on the netlists of commit 8130402. It passes on the
+netlists of commit e09af04 at the former 1,628 ps period, its 15 unit runs and the glue of ``make sta-top`` on the same commit, and every control output is known
 after reset. The Icarus build took 2 min 43 s with a peak of 10.9 GB, and the run took 1 min 52 s with
 3.8 GB, so about 11 GB must be free for the build. The check passed before on the netlists of commits
 758dfac, f0e1d72 and 4dc6cfd.
@@ -270,9 +273,9 @@ Not run
 
 - The whole netlist in Verilator (above). Icarus runs it at about one core cycle per second (282 core
   cycles in 4 min 51 s from X), so a top-level test there would take more than a day.
-- No build had all 15 unit netlists under the testbench at once. On commit e09af04 five units ran as
-  netlists in three builds, and the other ten last ran on the commits given under "Top-level tests".
-- The X check has not run with the section table netlists of commit 5a15c3e.
+- No build had all 15 unit netlists under the testbench at once. On commit 8130402 twelve units ran
+  as netlists in four builds, and the jitter buffer and weight stores last ran on commit 156cc9e.
+- The X check has not run on the netlists of commit 8130402.
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
 - No timing was simulated. The netlists have no delays, and no SDF was annotated.
 - The X check covers the start from power-up only, with both resets together.

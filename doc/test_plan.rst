@@ -1690,16 +1690,17 @@ figure of ``full_load`` cannot reach its bound of 23,000 bytes. The burst check 
 
 The release rules that lie outside the tests are not all met:
 
-- ``make synth`` meets setup in every unit on commit e09af04, and both section tables also on
-  commit 5a15c3e (see the synthesis note).
+- ``make synth`` on commit 8130402, at the 1,627.604 ps period with both corners, meets setup in
+  every unit but fails hold at the fast corner by 6.6 ps in the ingress and play-out runs, and
+  ``make sta-top`` has not finished at that period (see the synthesis note).
 - ``make pnr`` passes on the current RTL for every unit but the jitter buffer and both weight
   stores, which have not been laid out, and the glue runs of both section tables and the UL
   capture. The UL section table glue misses setup at its list outputs, and the top level is not
   laid out (see the layout note).
-- ``make gate`` has passed ``dl_basic`` and ``ul_basic`` with each of the 15 unit netlists in some
-  build on RTL that has not changed since, and the X check of the whole netlist on commit e09af04.
-  The section tables changed after that commit, and their netlists of commit 5a15c3e have passed
-  both tests but not the X check (see the gate-level note).
+- ``make gate`` has passed ``dl_basic`` and ``ul_basic`` with twelve unit netlists of commit
+  8130402, and with the jitter buffer and weight store netlists of commit 156cc9e, which have the
+  same cells. The X check has passed on commit e09af04 and has not run on commit 8130402 (see the
+  gate-level note).
 
 CI run time
 -----------

@@ -102,11 +102,11 @@ the Debian packages it needs and runs the test command.
 | Egress sequence IDs through cuts and resets | proof at small sizes | proved by k-induction (k = 12) | `make formal` |
 | Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,759 of 3,766) and 99.5% of branches (1,449 of 1,457) after 33 listed exclusions, on commit 2ed9365, every cover point hit but 1 excluded with its reason | `make coverage` |
 | Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
-| Setup at the slow corner at the former 1,628 ps period, 15 unit instances (1,011,834 cells on commit e09af04) before placement | no negative slack | every unit meets setup, the closest the transmit scheduler with 253.3 ps and the CSR block with 260.3 ps to spare, the section tables also on commit 5a15c3e (483.0 and 485.8 ps) | `make synth` |
-| Paths between units at the former 1,628 ps period, unit netlists of commit e09af04 | no negative setup slack at the slow corner or hold slack at the fast corner | every crossing meets both, the closest by 149.4 ps (uplink section table into the transmit scheduler) and 9.4 ps of hold | `make sta-top` |
-| Top-level tests on netlists of commit e09af04 (CSR; transmit scheduler with UL capture; both section tables, also on commit 5a15c3e), one build each, the other units as RTL | one top-level test passes | `dl_basic` and `ul_basic` pass in every build | `make gate` (`gate-test` with `GATE_UNITS`) |
-| Top-level tests on netlists of the other units (time base, ingress, decompressor, play-out, egress and jitter buffer, weight stores, beamformer, combiner), on earlier commits whose RTL of these units is unchanged ("Gate-level simulation") | one top-level test passes | `dl_basic` and `ul_basic` pass | `make gate` (`gate-test` with `GATE_UNITS`) |
-| X check of the whole netlist in Icarus, netlists of commit e09af04 | every control output known after a reset from X | passes | `make gate` (`gate-xcheck`) |
+| Setup and hold at both corners (WC, BC) at the 1,627.604 ps core period with the crossing bounds, 15 unit instances (1,016,084 cells on commit 8130402) before placement | no negative slack | fails. Every unit meets setup at both corners, the closest the transmit scheduler with 253.0 ps at WC. Hold fails at BC by 6.6 ps in the ingress (62 endpoints) and the play-out (274 endpoints), at input ports that write a register file directly. Every crossing group meets its bounds, the worst by 1,420.4 ps of maximum delay (WC) and 48.9 ps of minimum delay (BC), with no open endpoint | `make synth` |
+| Paths between units at the 1,627.604 ps core period, setup and hold at both corners, with the crossing groups, unit netlists of commit 8130402 | no negative setup or hold slack at either corner, every crossing bounded | not finished: stopped by hand after 34 min with the input ports into 14 of the 15 units reported, every one meeting setup and hold at both corners (closest 435.0 ps of setup and 12.6 ps of hold at WC, the core reset). The pairs between units, the output ports and the crossing groups were not reached. At the former 1,628 ps period (commit e09af04, setup at WC and hold at BC only) every pair met both, the closest by 149.4 ps (uplink section table into the transmit scheduler) and 9.4 ps of hold | `make sta-top` |
+| Top-level tests on netlists of commit 8130402 (the nine default units; CSR; transmit scheduler with UL capture; both section tables), one build each, the other units as RTL | one top-level test passes | `dl_basic` and `ul_basic` pass in every build. Not run: both weight stores and the jitter buffer | `make gate` (`gate-test`, with `GATE_UNITS` but for the default build) |
+| Top-level tests on netlists of the other units (jitter buffer and weight stores, commit 156cc9e), on earlier commits with the same cells ("Gate-level simulation") | one top-level test passes | `dl_basic` and `ul_basic` pass | `make gate` (`gate-test` with `GATE_UNITS`) |
+| X check of the whole netlist in Icarus | every control output known after a reset from X | not run on the netlists of commit 8130402, because its build needs 11 GB and did not fit beside the layout runs. Passes on the netlists of commit e09af04 at the former 1,628 ps period | `make gate` (`gate-xcheck`) |
 
 `make test` starts the full-load run first and runs the other tests beside it, and prints one line per
 target with its figure and verdict. The MAC model spaces frames as a 25GbE line does, with 24 bytes of
@@ -150,8 +150,9 @@ Release 1.0 is not declared. Layout is not complete at the core period of 1,627.
 crossing bounds and the checks at both corners, which only the time base and the egress pass so
 far. The jitter buffer and both weight stores have never been laid out to the end, the glue runs of
 both section tables and of the UL capture miss setup, and the top level is not laid out ("Layout",
-section "Results"). `make synth`, `make sta-top` and `make gate` have not been repeated at that
-period.
+section "Results"). At that period `make synth` fails hold at the fast corner in the ingress and
+play-out runs, `make sta-top` has not finished, and `make gate` has run on part of the netlists only
+("Known issues").
 
 ## Known issues
 
@@ -183,10 +184,20 @@ period.
   routing at the list request and hold inputs of its lanes, which fan out from the ports across the
   lane grid in one cycle. The UL table registers its list request per lane, and the DL glue needs
   the same.
-- `make synth`, `make sta-top` and `make gate` have not been run at the 1,627.604 ps period, with the
-  crossing bounds and the checks at both corners, or on the RTL of the UL section table, the UL
-  capture and the CSR block as it is now. Their figures under "Measured results" are from the
-  former 1,628 ps period, with setup taken at the slow corner and hold at the fast corner only.
+- `make synth` on commit 8130402 fails hold at the fast corner by 6.6 ps in the ingress (62
+  endpoints, `i_tb` into the side FIFO) and the play-out (274 endpoints, `i_bf_y` into its FIFO).
+  Both are input ports that write a register file directly, and the 30 ps minimum input delay of the
+  port reaches the macro at 43.4 ps against its 50 ps hold. In the design flops of other units drive
+  them, and with those drivers both met hold in `make sta-top` at the former 1,628 ps period, but
+  the run at the current period did not reach them (next item).
+- `make sta-top` did not finish at the 1,627.604 ps period. It reported each pair in about 1.4
+  minutes beside the layout runs and was stopped after the input ports into 14 units, so the pairs
+  between units, the output ports and the crossing groups still rest on commit e09af04 at the former
+  1,628 ps period, with setup at the slow corner and hold at the fast corner only.
+- `make gate` has not run the jitter buffer and weight store netlists of commit 8130402, nor the X
+  check on them. The jitter buffer build (7.5 GB in one process) and the X check (11 GB) did not fit
+  beside the layout runs, and the weight store build was not started for lack of time. Their last
+  runs are on commits 156cc9e and e09af04.
 - The functional testbench clocks the core at 1,628 ps, because its time unit is 1 ps. The ratio of
   the two clocks is then 0.02% off, which the line-rate and deadline figures of the tests carry.
 - The crossing FIFO relies on its peer's reset flag arriving no later than the pointer jump of that
