@@ -504,6 +504,39 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - 90 min
      - 10.9 GB
      - pass
+   * - ``gfh_sect_lane_ul`` (part)
+     - 8130402
+     - 25,048
+     - 121.7
+     - 696.7
+     - 67.6
+     - 31.5
+     - none
+     - 84 min
+     - 13.8 GB
+     - pass
+   * - ``gfh_csr`` (reduced)
+     - 8130402
+     - 35,210
+     - 189.6
+     - 617.4
+     - 44.2
+     - 28.5
+     - none
+     - 83 min
+     - 10.9 GB
+     - pass
+   * - ``gfh_ingress``
+     - 8130402
+     - 31,240
+     - 522.0
+     - 938.7
+     - 34.8
+     - 23.8
+     - 1,463.2, 51.0
+     - 74 min
+     - 11.7 GB
+     - pass
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit
@@ -518,8 +551,17 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
 - The egress run includes 8 minutes in which its detailed routing was held back while another run
   routed. Its five crossing groups (the FIFO storage, both Gray pointers and the two registers of
   the completion count) meet their bounds at both corners, and no crossing endpoint is open.
-- The UL section lane of commit e1ffe83 ended its first router iteration with 6,409 violations and
-  was stopped in its second, to leave the machine to other work, so it has no row.
+- The UL section lane, the CSR block and the ingress of commit 8130402 ran two at a time on four
+  cores each, beside a CI run, test builds and ``make synth``, with detailed routing one run at a
+  time. The UL lane ended its first router iteration with 6,409 violations, as on commit e1ffe83,
+  and routed clean in its later iterations. Its RTL and that of the CSR block are unchanged since.
+  The ingress since differs only in the reduced build's header layer field, which leaves its
+  full-size logic as laid out.
+- The ingress meets hold at the fast corner after layout (23.8 ps), where ``make synth`` misses it
+  by 6.6 ps at the side FIFO's write ports before clock-tree synthesis and repair.
+- The UL section table glue run of commit 1b33bec stopped before synthesis, because the lane run
+  had not written its abstract views (the ``generate_abstract`` step of ``make pnr``), so it has no
+  row and counts as no attempt.
 - No other run has been made at this period. The rows below are the runs at the former period.
 
 At the former period

@@ -131,25 +131,26 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_time_base` | full | whole | passes | passes |
 | `gfh_bfp_decomp` | full | whole | not run | passes |
 | `gfh_playout` | full | whole | not run | passes |
-| `gfh_ingress` | full | whole | not run | passes |
+| `gfh_ingress` | full | whole | passes | passes |
 | `gfh_tx_sched` | full | whole | not run | passes |
 | `gfh_egress` | full | whole | passes | passes |
-| `gfh_csr` | reduced | whole | not run | passes, on RTL that has changed since |
+| `gfh_csr` | reduced | whole | passes | passes, on RTL that has changed since |
 | `gfh_dl_jb` | reduced | whole | stopped in detailed routing (first attempt) | no layout |
 | `gfh_weight_store` | reduced | whole | stopped in detailed routing for lack of memory (first attempt) | no layout |
 | `gfh_weight_store_ul` | reduced | whole | not run | no layout |
 | `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | not run | passes |
 | `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | not run | passes |
-| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | not run | lane passed on RTL that has gained a UL-only output since, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
-| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane not finished, glue not run | lane passed on RTL that has changed since, glue misses setup by about 650 ps at `o_list_sect` (first attempt) |
-| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | not run | part passes, glue misses setup by 356.9 ps at the capture buffer read (second attempt), on RTL that has changed since |
+| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | not run, glue has new registers | lane passed on RTL that has gained a UL-only output since, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
+| `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane passes, glue not run on its new registers | lane passed on RTL that has changed since, glue misses setup by about 650 ps at `o_list_sect` (first attempt) |
+| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | not run, glue has new registers | part passes, glue misses setup by 356.9 ps at the capture buffer read (second attempt), on RTL that has changed since |
 
 ## Release status
 
 Release 1.0 is not declared. Layout is not complete at the core period of 1,627.604 ps with the
-crossing bounds and the checks at both corners, which only the time base and the egress pass so
-far. The jitter buffer and both weight stores have never been laid out to the end, the glue runs of
-both section tables and of the UL capture miss setup, and the top level is not laid out ("Layout",
+crossing bounds and the checks at both corners, which the time base, the egress, the ingress, the
+CSR block and the UL section lane pass so far. The jitter buffer and both weight stores have never
+been laid out to the end, the glue runs of both section tables and of the UL capture have not been
+laid out on their new registers, and the top level is not laid out ("Layout",
 section "Results"). At that period `make synth` fails hold at the fast corner in the ingress and
 play-out runs, `make sta-top` has not finished, and `make gate` has run on part of the netlists only
 ("Known issues").
