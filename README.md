@@ -100,7 +100,7 @@ the Debian packages it needs and runs the test command.
 | Shaper bound, rate and bucket fixed | proof at small sizes | proved by k-induction (k = 8) | `make formal` |
 | Shaper grant rule with the bucket and rate written at run time | proof at small sizes | proved by k-induction (k = 8) | `make formal` |
 | Egress sequence IDs through cuts and resets | proof at small sizes | proved by k-induction (k = 12) | `make formal` |
-| Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,759 of 3,766) and 99.5% of branches (1,449 of 1,457) after 33 listed exclusions, on commit 2ed9365, every cover point hit but 1 excluded with its reason | `make coverage` |
+| Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,774 of 3,781) and 99.5% of branches (1,453 of 1,461) after 33 listed exclusions, on commit 1b33bec, every cover point hit but 1 excluded with its reason | `make coverage` |
 | Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
 | Setup and hold at both corners (WC, BC) at the 1,627.604 ps core period with the crossing bounds, 15 unit instances (1,016,084 cells on commit 8130402) before placement | no negative slack | fails. Every unit meets setup at both corners, the closest the transmit scheduler with 253.0 ps at WC. Hold fails at BC by 6.6 ps in the ingress (62 endpoints) and the play-out (274 endpoints), at input ports that write a register file directly. Every crossing group meets its bounds, the worst by 1,420.4 ps of maximum delay (WC) and 48.9 ps of minimum delay (BC), with no open endpoint | `make synth` |
 | Paths between units at the 1,627.604 ps core period, setup and hold at both corners, with the crossing groups, unit netlists of commit 8130402 | no negative setup or hold slack at either corner, every crossing bounded | not finished: stopped by hand after 34 min with the input ports into 14 of the 15 units reported, every one meeting setup and hold at both corners (closest 435.0 ps of setup and 12.6 ps of hold at WC, the core reset). The pairs between units, the output ports and the crossing groups were not reached. At the former 1,628 ps period (commit e09af04, setup at WC and hold at BC only) every pair met both, the closest by 149.4 ps (uplink section table into the transmit scheduler) and 9.4 ps of hold | `make sta-top` |
@@ -159,7 +159,8 @@ play-out runs, `make sta-top` has not finished, and `make gate` has run on part 
 
 - The 30-minute aim for CI on 8 cores is missed by half a minute. `.ci/run` took 30.5 minutes on
   8 cores on commit 2393c0b. The command has changed since and was timed whole only on a busy
-  machine (64.5 minutes on 8 cores beside two layout runs on commit 2ed9365), and on 2 cores
+  machine (107 minutes on 8 cores beside two layout runs, synthesis and gate-level builds on commit
+  1b33bec), and on 2 cores
   it needs well over an hour,
   because it takes at least half of its processor time (test plan, "CI run time").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
