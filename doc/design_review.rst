@@ -463,3 +463,14 @@ shows that the behaviour holds.
        count request and hold registers, and the capture buffer word is registered beside its bank
        with the bank mux after it.
      - ``make pnr`` (the glue runs, not repeated yet), every section and UL test
+   * - A crossing FIFO's reset flag was on a false path and zeroed its pointer at the same edge, so a
+       flag routed slowly and taken one edge late by its synchronizer reached the peer after the
+       pointer jump. The reading side was then open for a cycle against a zero write pointer and
+       popped a stale word, into the ingress after a MAC-domain reset or towards MAC TX after a core
+       reset.
+     - high
+     - A side zeroes its Gray pointer one cycle after its flag rises, and every flag and echo takes a
+       maximum delay of half a period of its launching clock. The layout and synthesis reports list
+       a flag flop that no bounded path reaches as an open crossing.
+     - ``fifo`` (unit testbench, flags at their bound and taken late), ``make synth``, ``make pnr``
+       (the crossing groups of the ingress and egress)

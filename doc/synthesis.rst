@@ -177,15 +177,22 @@ and by the clock of each register, so it applies to the ingress, the egress and 
      - a word is written at the edge that moves the write pointer, and the read side passes the
        pointer through two synchronizer flops and one register before it raises valid and reads the
        word combinationally
-   * - into the first flop of ``gfh_sync2`` (the reset flags and echoes of ``gfh_async_fifo``, the
-       toggle of ``gfh_pulse_sync``)
+   * - reset flags and echoes of ``gfh_async_fifo``, into the first flop of their ``gfh_sync2``
+     - maximum half a period of the launching clock (813.802 ps from the core, 1,280 ps from the MAC
+       side), minimum 0 ps
+     - a side zeroes its Gray pointer one period after its flag rises, and the pointer's minimum is
+       0 ps, so a flag must arrive within that period less the clock skew of the two launching flops
+       to reach the peer no later than the jump it announces. Half a period leaves the other half for
+       the skew.
+   * - toggle of ``gfh_pulse_sync``, into the first flop of its ``gfh_sync2``
      - false path from the other clock
-     - a two-flop synchronizer takes a level at any time
+     - a two-flop synchronizer takes a level at any time, and no other crossing depends on when
 
 ``syn/sta.tcl``, ``syn/sta_top.tcl`` and the layout check report every crossing group (the start
 register without bit indices) with its worst maximum and minimum delay slack at WC and at BC, and
 leave the crossing paths out of the figures of each clock. A crossing endpoint that is timed by the
-clock edges has no bound, and is listed and counted as open. ``make synth`` and ``make sta-top``
+clock edges has no bound, and is listed and counted as open, as is a flag or echo flop of a crossing
+FIFO that no bounded path reaches. ``make synth`` and ``make sta-top``
 report these figures, and the layout check fails on a negative slack or an open endpoint.
 
 Results

@@ -140,14 +140,31 @@ if { [llength $mac_clock_port] } {
       set_min_delay 0 -ignore_clock_latency -from $storage_cells -to [get_clocks $target]
     }
 
-    # First flop of gfh_sync2 (meta_r alone), which takes the reset flags and echoes of the
-    # crossing FIFOs and the toggle of the pulse synchronizer at any time.
+    # Reset flags and echoes of the crossing FIFOs, into the first flop of their gfh_sync2. A side
+    # launches its pointer jump one period after its flag, and the pointer's minimum is 0 ps, so the
+    # flag must arrive within that period less the skew of the two launching flops. Half a period
+    # leaves the other half for that skew.
+    set flag_cells {}
     set level_cells {}
     foreach cell [get_cells -quiet -hierarchical *.meta_r\$*] {
-      if { [info exists in_target([get_full_name $cell])] } {
+      set name [get_full_name $cell]
+      if { ![info exists in_target($name)] } {
+        continue
+      }
+      if { [string match *_peer_*_sync.meta_r* $name] } {
+        lappend flag_cells $cell
+      } else {
         lappend level_cells $cell
       }
     }
+    if { [llength $flag_cells] } {
+      set_max_delay [expr { 0.5 * $period($source) }] -ignore_clock_latency \
+        -from [get_clocks $source] -to $flag_cells
+      set_min_delay 0 -ignore_clock_latency -from [get_clocks $source] -to $flag_cells
+    }
+
+    # Toggle of the pulse synchronizer, into the first flop of its gfh_sync2, which takes a level at
+    # any time
     if { [llength $level_cells] } {
       set_false_path -from [get_clocks $source] -to $level_cells
     }

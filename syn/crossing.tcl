@@ -64,6 +64,23 @@ proc crossing_check { channel } {
       }
     }
   }
+
+  # The reset flags and echoes of the crossing FIFOs must take their bound, since the FIFO relies
+  # on a flag arriving ahead of the pointer jump it announces. A flag flop that no bounded path
+  # reaches is open.
+  foreach cell [get_cells -quiet -hierarchical *_peer_*_sync.meta_r*] {
+    set bounded 0
+    foreach path [find_timing_paths -to $cell -path_delay max -group_path_count 10 \
+      -endpoint_path_count 1] {
+      if { [$path is_path_delay] } {
+        set bounded 1
+      }
+    }
+    if { !$bounded } {
+      set open([get_full_name $cell]) "flag without bound"
+    }
+  }
+
   foreach end [lsort [array names open]] {
     puts $channel "crossing open $open($end) to $end"
   }

@@ -208,10 +208,14 @@ still up, shortly after the previous reset, freezes the pointer instead of zeroi
 flag when the echo falls. A peer that has already seen the old flag fall may still
 read or write against the frozen pointer, and it discards those entries when the new flag reaches it.
 
+A side's own reset zeroes its Gray pointer one cycle after its flag rises, and each flag and echo
+is bounded at half a period of the clock that launches it (synthesis note, "Clock crossings"). A flag
+therefore reaches the peer's first synchronizer flop no later than the pointer jump it announces. The
+peer takes the pointer through one register more than the flag, which covers a flag that its
+synchronizer takes one edge late, so the peer is closed before the jump reaches its compare.
+
 The echo rises one cycle after the echoing side's pointer is zero and is seen through as many
-registers as that pointer, so the pointer seen with the echo is already zero. The pointers of the two
-sides pass one register more than the flags, so a pointer jump caused by a peer reset is never used
-before the flag that announces it.
+registers as that pointer. The side also checks that the pointer it sees with the echo is zero.
 
 The reset bounds of the specification are the design budget of the handshake: a MAC-domain reset of
 at least 8 MAC cycles, at most 12 MAC cycles of closed FIFO after a shorter reset or after a core reset,

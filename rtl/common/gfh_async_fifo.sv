@@ -38,10 +38,11 @@ module gfh_async_fifo #(
   // reachable state, so its flags are then loaded with the in-reset state (flag up, no wait). This
   // changes nothing in operation and lets the handshake settle from unknown power-up values.
   //
-  // Peer pointers pass one register more than the flags, so a pointer jump caused by a peer
-  // reset is never used before the flag that announces it. An echo rises one cycle after the
-  // pointer behind it is zero and is seen through as many registers as the pointer, so the
-  // pointer seen with the echo is already zero.
+  // A side's own reset zeroes its Gray pointer one cycle after the flag rises, and flags and echoes
+  // are bounded at half a period of their launching clock, so a flag reaches the peer's first flop
+  // ahead of the pointer jump it announces. Peer pointers pass one register more than the flags,
+  // which covers a flag taken one edge late. An echo rises one cycle after the pointer behind it is
+  // zero and is checked together with that pointer.
 
   function automatic logic [PTR_W-1:0] bin_to_gray(input logic [PTR_W-1:0] bin);
     bin_to_gray = bin ^ (bin >> 1);
@@ -79,6 +80,7 @@ module gfh_async_fifo #(
   logic wr_pend_nxt;
   logic wr_open;
   logic wr_zero;
+  logic wr_gray_zero;
   logic wr_push;
   logic [PTR_W-1:0] wr_level;
   logic [PTR_W-1:0] wr_bin_nxt;
@@ -102,6 +104,7 @@ module gfh_async_fifo #(
   logic rd_pend_nxt;
   logic rd_open;
   logic rd_zero;
+  logic rd_gray_zero;
   logic rd_pop;
   logic [PTR_W-1:0] rd_bin_nxt;
 
@@ -178,19 +181,18 @@ module gfh_async_fifo #(
   // WRITE POINTER
   assign wr_open = i_wr_rst_n && !wr_peer_req && !wr_pend_r && (!wr_req_r || wr_echo);
   assign wr_zero = wr_req_nxt || wr_peer_req;
+  assign wr_gray_zero = (wr_req_r && wr_req_nxt) || wr_peer_req;
   assign wr_level = wr_bin_r - wr_rd_bin_r;
   assign o_wr_ready = wr_open && (wr_level != PTR_W'(DEPTH));
   assign wr_push = i_wr_valid && o_wr_ready;
   assign wr_bin_nxt = wr_bin_r + PTR_W'(wr_push);
 
+  // Nothing is written in the cycle the flag rises, so the held Gray value is that of wr_bin_r.
   always_ff @(posedge i_wr_clk) begin
-    if (wr_zero) begin
-      wr_bin_r  <= '0;
-      wr_gray_r <= '0;
-    end else begin
-      wr_bin_r  <= wr_bin_nxt;
-      wr_gray_r <= bin_to_gray(wr_bin_nxt);
-    end
+    if (wr_zero) wr_bin_r <= '0;
+    else wr_bin_r <= wr_bin_nxt;
+    if (wr_gray_zero) wr_gray_r <= '0;
+    else wr_gray_r <= bin_to_gray(wr_bin_nxt);
   end
 
   always_ff @(posedge i_wr_clk) begin
@@ -286,20 +288,19 @@ module gfh_async_fifo #(
   // READ POINTER
   assign rd_open = i_rd_rst_n && !rd_peer_req && !rd_pend_r && (!rd_req_r || rd_echo);
   assign rd_zero = rd_req_nxt || rd_peer_req;
+  assign rd_gray_zero = (rd_req_r && rd_req_nxt) || rd_peer_req;
   assign o_rd_valid = rd_open && (rd_gray_r != rd_wr_gray_r);
   assign rd_pop = o_rd_valid && i_rd_ready;
   assign rd_bin_nxt = rd_bin_r + PTR_W'(rd_pop);
   assign o_rd_data = mem_r[rd_bin_r[ADDR_W-1:0]];
   assign o_rd_peer_rst = rd_peer_req;
 
+  // Nothing is read in the cycle the flag rises, so the held Gray value is that of rd_bin_r.
   always_ff @(posedge i_rd_clk) begin
-    if (rd_zero) begin
-      rd_bin_r  <= '0;
-      rd_gray_r <= '0;
-    end else begin
-      rd_bin_r  <= rd_bin_nxt;
-      rd_gray_r <= bin_to_gray(rd_bin_nxt);
-    end
+    if (rd_zero) rd_bin_r <= '0;
+    else rd_bin_r <= rd_bin_nxt;
+    if (rd_gray_zero) rd_gray_r <= '0;
+    else rd_gray_r <= bin_to_gray(rd_bin_nxt);
   end
 
   always_ff @(posedge i_rd_clk) begin
@@ -353,6 +354,28 @@ module gfh_async_fifo #(
 
   a_rd_req_zero :
   assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_req_r |-> rd_bin_r == '0);
+
+  // The published pointer jumps only after the flag has been up for a cycle, and never moves while
+  // the flag stays up.
+  a_wr_gray_after_flag :
+  assert property (@(posedge i_wr_clk) !wr_req_r && !wr_peer_req |=> !wr_req_r || $stable(
+      wr_gray_r
+  ))
+  else $error("gfh_async_fifo: write pointer jumped with its flag");
+
+  a_wr_gray_flag_zero :
+  assert property (@(posedge i_wr_clk) wr_req_r && $past(wr_req_r) |-> wr_gray_r == '0)
+  else $error("gfh_async_fifo: write pointer not zero under its flag");
+
+  a_rd_gray_after_flag :
+  assert property (@(posedge i_rd_clk) !rd_req_r && !rd_peer_req |=> !rd_req_r || $stable(
+      rd_gray_r
+  ))
+  else $error("gfh_async_fifo: read pointer jumped with its flag");
+
+  a_rd_gray_flag_zero :
+  assert property (@(posedge i_rd_clk) rd_req_r && $past(rd_req_r) |-> rd_gray_r == '0)
+  else $error("gfh_async_fifo: read pointer not zero under its flag");
 
   // A side whose echo arrived during its reset takes a transfer in the first cycle after it.
   a_wr_open_after_reset :

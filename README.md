@@ -204,11 +204,6 @@ play-out runs, `make sta-top` has not finished, and `make gate` has run on part 
   runs are on commits 156cc9e and e09af04.
 - The functional testbench clocks the core at 1,628 ps, because its time unit is 1 ps. The ratio of
   the two clocks is then 0.02% off, which the line-rate and deadline figures of the tests carry.
-- The crossing FIFO relies on its peer's reset flag arriving no later than the pointer jump of that
-  reset, and the flag has one register of lead over the pointer. By reading, a flag that resolves
-  late in its synchronizer and also meets the pointer one read edge early could leave the read side
-  open for one cycle and pop a stale word. The flags are single-bit synchronizers on a false path, so
-  no constraint bounds this. It has no test.
 - The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
   whole netlist did not build here. Verilator's hierarchical build passed 8.7 GB in its first step,
   and a flat build stopped in module inlining at 9.9 GB ("Gate-level simulation").
