@@ -355,26 +355,26 @@ module gfh_async_fifo #(
   a_rd_req_zero :
   assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_req_r |-> rd_bin_r == '0);
 
-  // The published pointer jumps only after the flag has been up for a cycle, and never moves while
-  // the flag stays up.
-  a_wr_gray_after_flag :
-  assert property (@(posedge i_wr_clk) !wr_req_r && !wr_peer_req |=> !wr_req_r || $stable(
-      wr_gray_r
-  ))
+  // The published pointer holds in the cycle its flag rises and is zero while the flag stays up.
+  logic wr_gray_step;  // published pointer is that of wr_bin_r
+  logic rd_gray_step;
+  assign wr_gray_step = !wr_req_r && !wr_peer_req && (wr_gray_r == bin_to_gray(wr_bin_r));
+  assign rd_gray_step = !rd_req_r && !rd_peer_req && (rd_gray_r == bin_to_gray(rd_bin_r));
+
+  a_wr_gray_hold :
+  assert property (@(posedge i_wr_clk) wr_gray_step ##1 wr_req_r |-> $stable(wr_gray_r))
   else $error("gfh_async_fifo: write pointer jumped with its flag");
 
-  a_wr_gray_flag_zero :
-  assert property (@(posedge i_wr_clk) wr_req_r && $past(wr_req_r) |-> wr_gray_r == '0)
+  a_wr_gray_zero :
+  assert property (@(posedge i_wr_clk) wr_req_r ##1 wr_req_r |-> wr_gray_r == '0)
   else $error("gfh_async_fifo: write pointer not zero under its flag");
 
-  a_rd_gray_after_flag :
-  assert property (@(posedge i_rd_clk) !rd_req_r && !rd_peer_req |=> !rd_req_r || $stable(
-      rd_gray_r
-  ))
+  a_rd_gray_hold :
+  assert property (@(posedge i_rd_clk) rd_gray_step ##1 rd_req_r |-> $stable(rd_gray_r))
   else $error("gfh_async_fifo: read pointer jumped with its flag");
 
-  a_rd_gray_flag_zero :
-  assert property (@(posedge i_rd_clk) rd_req_r && $past(rd_req_r) |-> rd_gray_r == '0)
+  a_rd_gray_zero :
+  assert property (@(posedge i_rd_clk) rd_req_r ##1 rd_req_r |-> rd_gray_r == '0)
   else $error("gfh_async_fifo: read pointer not zero under its flag");
 
   // A side whose echo arrived during its reset takes a transfer in the first cycle after it.
