@@ -474,3 +474,17 @@ shows that the behaviour holds.
        a flag flop that no bounded path reaches as an open crossing.
      - ``fifo`` (unit testbench, flags at their bound and taken late), ``make synth``, ``make pnr``
        (the crossing groups of the ingress and egress)
+   * - A read pointer step to zero that took close to its bound reached the write side of a crossing
+       FIFO in the same cycle as the echo that a read side sent one cycle later, so the first open
+       cycle reported the old pointer's distance to zero in ``o_wr_read_inc``, and the egress counted
+       up to three beats as departed that had not left.
+     - medium
+     - The write side takes the echo only when the read pointer it sees and its previous sample are
+       both zero.
+     - ``fifo``
+   * - The power-up load of a crossing FIFO's flags still acted in the first cycle after a reset of 16
+       cycles or more, so a write taken in that cycle moved the pointer with the flag held up for one
+       more cycle.
+     - low
+     - The load acts only while the reset lasts.
+     - ``fifo`` (assertion ``a_wr_req_zero``)

@@ -215,7 +215,20 @@ peer takes the pointer through one register more than the flag, which covers a f
 synchronizer takes one edge late, so the peer is closed before the jump reaches its compare.
 
 The echo rises one cycle after the echoing side's pointer is zero and is seen through as many
-registers as that pointer. The side also checks that the pointer it sees with the echo is zero.
+registers as that pointer. The write side takes the echo only once the read pointer it sees and the
+previous sample of it are both zero, because ``o_wr_read_inc`` of the first open cycle is their
+difference, and a read pointer whose wires are slow can arrive in the same cycle as the echo. The
+power-up load of the flags acts only while the reset lasts, so a write in the first cycle after a
+long reset leaves the flag down.
+
+The unit testbench ``fifo`` (``dv/unit/fifo``) runs the FIFO in both clock directions, as in the
+ingress and the egress, with every crossing wire delayed within its bound: Gray pointer bits up to
+one writing period, flags and echoes up to half a launching period, and a signal that reaches its
+first flop at an edge taken either way. A directed pass holds every flag and echo for one more edge
+after its longest delay while the pointer bits take none. Both sides are reset alone in mid-traffic,
+and the scoreboard checks that every word handed on was written since the last reset, in order and
+once, that ``o_wr_read_inc`` counts only reads that were taken, and that the FIFO reopens within the
+reset bounds above.
 
 The reset bounds of the specification are the design budget of the handshake: a MAC-domain reset of
 at least 8 MAC cycles, at most 12 MAC cycles of closed FIFO after a shorter reset or after a core reset,

@@ -35,8 +35,9 @@ module gfh_async_fifo #(
   // during a reset, and both domains must be reset together at power-up.
   //
   // After SETTLE_CYC cycles of its own reset a side has left the wait for an old echo in every
-  // reachable state, so its flags are then loaded with the in-reset state (flag up, no wait). This
-  // changes nothing in operation and lets the handshake settle from unknown power-up values.
+  // reachable state, so its flags are loaded with the in-reset state (flag up, no wait) for as long
+  // as the reset lasts. This changes nothing in operation and lets the handshake settle from unknown
+  // power-up values.
   //
   // A side's own reset zeroes its Gray pointer one cycle after the flag rises, and flags and echoes
   // are bounded at half a period of their launching clock, so a flag reaches the peer's first flop
@@ -137,7 +138,9 @@ module gfh_async_fifo #(
   );
 
   // WRITE HANDSHAKE
-  assign wr_echo = wr_peer_ack_r && (wr_rd_bin_r == '0);
+  // The read count of the first open cycle compares the pointer with its previous sample, so the
+  // echo waits until both are zero. The pointer can arrive with the echo when its wires are slow.
+  assign wr_echo = wr_peer_ack_r && (wr_rd_bin_r == '0) && (wr_rd_bin_prev_r == '0);
 
   always_comb begin
     wr_req_nxt  = 1'b0;
@@ -165,7 +168,7 @@ module gfh_async_fifo #(
   end
 
   always_ff @(posedge i_wr_clk) begin
-    if (&wr_settle_r) begin
+    if (!i_wr_rst_n && &wr_settle_r) begin
       wr_req_r  <= 1'b1;
       wr_wait_r <= 1'b0;
       wr_pend_r <= 1'b0;
@@ -272,7 +275,7 @@ module gfh_async_fifo #(
   end
 
   always_ff @(posedge i_rd_clk) begin
-    if (&rd_settle_r) begin
+    if (!i_rd_rst_n && &rd_settle_r) begin
       rd_req_r  <= 1'b1;
       rd_wait_r <= 1'b0;
       rd_pend_r <= 1'b0;

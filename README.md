@@ -242,11 +242,3 @@ play-out runs, `make sta-top` has not finished, and `make gate` has run on part 
 - Each of the four chains of the beamformer and combiner keeps its own copy of the sample skew
   registers, 768 flops per unit where one shared line would need 192, so that a chain is a part with
   no flop of the glue in front of it.
-- `test:fifo` fails on two faults of `gfh_async_fifo`, which the unit testbench finds with the
-  crossing delays that the constraints allow. A write accepted in the first cycle after a reset of
-  the write side, which `o_wr_ready` allows, moves the write pointer while the reset flag is still
-  up for one more cycle, so the FIFO's own assertion `a_wr_req_zero` fails. It also fails with the
-  synchronizers undelayed. After a reset of the write side, a read pointer whose step to zero takes
-  close to its bound, met by an echo that takes almost none, reaches the write side in the same
-  cycle as the echo. `o_wr_read_inc` then reports one to three phantom reads in the first open
-  cycle, and the egress would count beats as departed that never left.
