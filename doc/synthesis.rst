@@ -198,13 +198,14 @@ report these figures, and the layout check fails on a negative slack or an open 
 Results
 -------
 
-The figures below are from one call of ``make synth`` on commit 8130402, which made all 15 runs two
-at a time at the 1,627.604 ps core period, with the crossing bounds and both corners. It took
-1 h 10 min beside layout runs and test builds, with at most 2.3 GB in one process. The 15 runs add
-up to 1,016,084 cells and 768 macros, one run for every unit instance of the top level.
+The figures below are from ``make synth`` at the 1,627.604 ps core period, with the crossing bounds
+and both corners. Thirteen runs are on commit b40d560, and the ingress and egress, whose crossing FIFO
+and constraints changed after it, on commit c9394fa. The RTL of the other thirteen units is the same
+at both commits. The runs took 67 minutes, one or two at a time beside layout runs and test builds.
+The 15 runs add up to 1,021,870 cells and 768 macros, one run for every unit instance of the top level.
 
-Every unit meets setup at both corners, the closest the transmit scheduler with 253.0 ps at WC. Two
-units fail hold at BC by 6.6 ps, both at input ports that write a register file directly:
+Every unit meets setup at both corners, the closest the CSR block with 334.5 ps at WC. Two units fail
+hold at BC by 6.6 ps, both at input ports that write a register file directly:
 
 - ``gfh_ingress``, 62 endpoints, from ``i_tb`` into the side FIFO of ``gfh_ing_store``
 - ``gfh_playout``, 274 endpoints, from ``i_bf_y`` into the play-out FIFO
@@ -245,10 +246,10 @@ before the fan-out buffers. The last column counts failing endpoints over both c
      - 35.7
      - 0, 0
    * - ``gfh_ingress``
-     - 24,515
+     - 24,413
      - 6
-     - 625.3 (MAC 1,671.6)
-     - 985.8 (MAC 1,863.4)
+     - 532.5 (MAC 1,505.9)
+     - 935.8 (MAC 1,784.6)
      - 7.8 (MAC 15.9)
      - −6.6 (MAC 23.7)
      - 0, 62
@@ -261,18 +262,18 @@ before the fan-out buffers. The last column counts failing endpoints over both c
      - 31.1
      - 0, 0
    * - ``gfh_sect_table``
-     - 130,471
+     - 131,409
      - 272
-     - 522.3
-     - 872.4
+     - 555.8
+     - 938.3
      - 15.9
      - 10.4
      - 0, 0
    * - ``gfh_sect_table_dl``
-     - 109,318
+     - 109,816
      - 160
-     - 478.1
-     - 913.1
+     - 567.6
+     - 951.8
      - 15.9
      - 10.4
      - 0, 0
@@ -325,47 +326,46 @@ before the fan-out buffers. The last column counts failing endpoints over both c
      - −6.6
      - 0, 274
    * - ``gfh_ul_capture``
-     - 107,907
+     - 112,034
      - 112
-     - 453.7
-     - 843.5
+     - 432.9
+     - 848.7
      - 15.9
-     - 15.3
+     - 15.4
      - 0, 0
    * - ``gfh_tx_sched``
-     - 29,200
+     - 29,463
      - 16
-     - 253.0
-     - 811.3
+     - 339.3
+     - 845.3
      - 15.9
      - 9.4
      - 0, 0
    * - ``gfh_egress``
-     - 25,384
+     - 25,446
      - 4
-     - 369.2 (MAC 1,588.2)
-     - 890.1 (MAC 1,832.6)
-     - 12.6 (MAC 70.7)
+     - 548.3 (MAC 1,626.3)
+     - 888.1 (MAC 1,851.7)
+     - 12.6 (MAC 49.7)
      - 22.1 (MAC 36.7)
      - 0, 0
 
+Against the runs of commit 8130402, nine units keep their cells and slacks. The other six have new
+figures:
 
-Against the runs at the former 1,628 ps period (commit e09af04), eleven units keep their cells, and
-their slacks are smaller by the 0.4 ps of the period. Four units have new figures:
+- ``gfh_sect_table`` (131,409 cells, 555.8 ps) has its worst path from ``i_cons_slot`` into
+  ``list1_valid_r``, and ``gfh_sect_table_dl`` (109,816 cells, 567.6 ps) from ``i_cons_slot`` into
+  ``cons_old_r``, with the list entry and the count requests registered beside each lane.
+- ``gfh_ul_capture`` (112,034 cells, 432.9 ps) has its worst path from ``i_buf_word`` into a capture
+  buffer macro, with the read word registered beside each bank.
+- ``gfh_tx_sched`` (29,463 cells, 339.3 ps) keeps its worst path from the shaper settings
+  (``i_cfg``) into ``cap_threshold_r`` of ``gfh_shaper``.
+- ``gfh_ingress`` (24,413 cells, 532.5 ps) and ``gfh_egress`` (25,446 cells, 548.3 ps) have the new
+  crossing FIFO, and the ingress keeps its hold miss at the side FIFO.
 
-- ``gfh_csr`` (54,100 cells, 334.5 ps) still has its worst path from the time base (``i_tb``)
-  straight through to ``o_car_load``. The path has no register in the unit, so it takes the 20 %
-  budget on both sides, and ``make sta-top`` times it with its real ends.
-- ``gfh_sect_table`` (130,471 cells, 522.3 ps) now has its worst path from ``i_cons_slot`` into
-  ``list1_valid_r``, and ``gfh_sect_table_dl`` (109,318 cells, 478.1 ps) from ``i_cons_slot`` into
-  ``next_old_r``.
-- ``gfh_ul_capture`` (107,907 cells, 453.7 ps) now has its worst path from ``i_buf_prb`` through the
-  bank select into a capture buffer macro.
-
-The transmit scheduler keeps its worst path from the shaper settings (``i_cfg``) through an OR chain
-into ``cap_threshold_r`` of ``gfh_shaper`` (253.0 ps). Setup at BC and hold at WC were not reported
-before. Setup at BC leaves at least 671.8 ps (the CSR block), and hold at WC at least 7.8 ps (the two
-register-file inputs above).
+``gfh_csr`` (54,100 cells, 334.5 ps) has its worst path from the time base (``i_tb``) straight
+through to ``o_car_load``. The path has no register in the unit, so it takes the 20 % budget on both
+sides, and ``make sta-top`` times it with its real ends.
 
 The flow warns 28 times per run (STA-1111) that the fast-corner library of the platform has a
 non-unate arc on its XOR, XNOR and half-adder cells that the slow-corner library lacks. Their unate arcs
@@ -391,12 +391,28 @@ picoseconds.
      - Endpoints
    * - ``gfh_ingress``
      - core, MAC
+     - ``u_cross_fifo.rd_ack_r``
+     - 695.2
+     - 761.4
+     - 73.8
+     - 36.7
+     - 1
+   * - ``gfh_ingress``
+     - core, MAC
      - ``u_cross_fifo.rd_gray_r``
-     - 1,420.4
-     - 1,530.8
+     - 1,447.9
+     - 1,545.2
      - 104.3
      - 51.5
      - 5
+   * - ``gfh_ingress``
+     - core, MAC
+     - ``u_cross_fifo.rd_req_r``
+     - 655.4
+     - 738.6
+     - 112.3
+     - 53.7
+     - 1
    * - ``gfh_ingress``
      - MAC, core
      - ``u_cross_fifo.mem_r``
@@ -407,36 +423,84 @@ picoseconds.
      - 74
    * - ``gfh_ingress``
      - MAC, core
+     - ``u_cross_fifo.wr_ack_r``
+     - 1,161.4
+     - 1,227.6
+     - 73.8
+     - 36.7
+     - 1
+   * - ``gfh_ingress``
+     - MAC, core
      - ``u_cross_fifo.wr_gray_r``
-     - 2,374.6
-     - 2,475.0
+     - 2,412.7
+     - 2,493.3
      - 102.4
      - 50.5
      - 5
+   * - ``gfh_ingress``
+     - MAC, core
+     - ``u_cross_fifo.wr_req_r``
+     - 1,126.6
+     - 1,209.2
+     - 108.9
+     - 52.3
+     - 1
    * - ``gfh_egress``
      - core, MAC
      - ``u_crossing.mem_r``
-     - 7,096.1
-     - 7,401.4
+     - 7,096.6
+     - 7,409.1
      - 212.1
      - 103.6
      - 77
    * - ``gfh_egress``
      - core, MAC
+     - ``u_crossing.wr_ack_r``
+     - 695.2
+     - 761.4
+     - 73.8
+     - 36.7
+     - 1
+   * - ``gfh_egress``
+     - core, MAC
      - ``u_crossing.wr_gray_r``
-     - 1,437.7
-     - 1,540.5
+     - 1,478.1
+     - 1,560.0
      - 102.4
      - 50.5
      - 5
    * - ``gfh_egress``
+     - core, MAC
+     - ``u_crossing.wr_req_r``
+     - 652.7
+     - 736.2
+     - 113.3
+     - 54.3
+     - 1
+   * - ``gfh_egress``
+     - MAC, core
+     - ``u_crossing.rd_ack_r``
+     - 1,161.4
+     - 1,227.6
+     - 73.8
+     - 36.7
+     - 1
+   * - ``gfh_egress``
      - MAC, core
      - ``u_crossing.rd_gray_r``
-     - 2,374.0
-     - 2,474.7
+     - 2,379.9
+     - 2,477.4
      - 104.3
      - 51.5
      - 5
+   * - ``gfh_egress``
+     - MAC, core
+     - ``u_crossing.rd_req_r``
+     - 1,123.8
+     - 1,206.7
+     - 111.2
+     - 53.2
+     - 1
    * - ``gfh_egress``
      - MAC, core
      - ``u_mac_side.done_bin_r``
@@ -454,9 +518,10 @@ picoseconds.
      - 48.9
      - 1
 
-The tightest maximum delay is the Gray pointer of the ingress read side into the MAC domain, 1,420.4 ps
-within its 1,627.604 ps bound, and the tightest minimum delay is the completion count of egress, 48.9 ps
-at BC.
+Each FIFO now has four flag and echo groups (``wr_req_r``, ``wr_ack_r``, ``rd_req_r``, ``rd_ack_r``),
+each bounded at half a period of its launching clock. The tightest maximum delay is the reset flag of
+the egress write side into the MAC domain, 652.7 ps within its 813.802 ps bound, and the tightest
+minimum delay is that of the echoes of both FIFOs, 36.7 ps at BC.
 
 Multiplier stages
 ~~~~~~~~~~~~~~~~~
