@@ -537,6 +537,50 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - 74 min
      - 11.7 GB
      - pass
+   * - ``gfh_bf_chain`` (part)
+     - b40d560
+     - 29,038
+     - 590.6
+     - 1,136.7
+     - 21.4
+     - 25.5
+     - none
+     - 41 min
+     - 9.3 GB
+     - pass
+   * - ``gfh_comb_chain`` (part)
+     - b40d560
+     - 30,461
+     - 602.9
+     - 1,136.0
+     - 21.8
+     - 24.4
+     - none
+     - 42 min
+     - 9.9 GB
+     - pass
+   * - ``gfh_dl_beamformer_glue``
+     - b40d560
+     - 7,327
+     - 640.7
+     - 786.8
+     - 65.5
+     - 20.8
+     - none
+     - 18 min
+     - 8.9 GB
+     - pass
+   * - ``gfh_ul_combiner_glue``
+     - b40d560
+     - 7,137
+     - 520.4
+     - 724.1
+     - 66.4
+     - 29.6
+     - none
+     - 19 min
+     - 10.7 GB
+     - pass
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit
@@ -562,6 +606,10 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
 - The UL section table glue run of commit 1b33bec stopped before synthesis, because the lane run
   had not written its abstract views (the ``generate_abstract`` step of ``make pnr``), so it has no
   row and counts as no attempt.
+- Both chain parts and both glue runs of commit b40d560 ran with ``make pnr``, two at a time on four
+  cores each, beside ``make synth`` and test builds. Their RTL is unchanged since. The glue runs
+  placed the four chains of their part's abstract views on ``syn/pdn_glue.tcl``, and every supply
+  pin of the chains is connected.
 - No other run has been made at this period. The rows below are the runs at the former period.
 
 At the former period
