@@ -102,7 +102,7 @@ the Debian packages it needs and runs the test command.
 | Egress sequence IDs through cuts and resets | proof at small sizes | proved by k-induction (k = 12) | `make formal` |
 | Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,774 of 3,781) and 99.5% of branches (1,453 of 1,461) after 33 listed exclusions, on commit 1b33bec, every cover point hit but 1 excluded with its reason | `make coverage` |
 | Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
-| Setup and hold at both corners (WC, BC) at the 1,627.604 ps core period with the crossing bounds, 15 unit instances (1,016,084 cells on commit 8130402) before placement | no negative slack | fails. Every unit meets setup at both corners, the closest the transmit scheduler with 253.0 ps at WC. Hold fails at BC by 6.6 ps in the ingress (62 endpoints) and the play-out (274 endpoints), at input ports that write a register file directly. Every crossing group meets its bounds, the worst by 1,420.4 ps of maximum delay (WC) and 48.9 ps of minimum delay (BC), with no open endpoint | `make synth` |
+| Setup and hold at both corners (WC, BC) at the 1,627.604 ps core period with the crossing bounds, 15 unit instances (1,021,870 cells, 13 runs on commit b40d560 and the ingress and egress on commit c9394fa) before placement | no negative slack | fails. Every unit meets setup at both corners, the closest the CSR block with 334.5 ps at WC. Hold fails at BC by 6.6 ps in the ingress (62 endpoints) and the play-out (274 endpoints), at input ports that write a register file directly. Every crossing group meets its bounds, the reset flags and echoes of both FIFOs included, the worst by 652.7 ps of maximum delay (WC) and 36.7 ps of minimum delay (BC), with no open endpoint | `make synth` |
 | Paths between units at the 1,627.604 ps core period, setup and hold at both corners, with the crossing groups, unit netlists of commit 8130402 | no negative setup or hold slack at either corner, every crossing bounded | not finished: stopped by hand after 34 min with the input ports into 14 of the 15 units reported, every one meeting setup and hold at both corners (closest 435.0 ps of setup and 12.6 ps of hold at WC, the core reset). The pairs between units, the output ports and the crossing groups were not reached. At the former 1,628 ps period (commit e09af04, setup at WC and hold at BC only) every pair met both, the closest by 149.4 ps (uplink section table into the transmit scheduler) and 9.4 ps of hold | `make sta-top` |
 | Top-level tests on netlists of commit 8130402 (the nine default units; CSR; transmit scheduler with UL capture; both section tables), one build each, the other units as RTL | one top-level test passes | `dl_basic` and `ul_basic` pass in every build. Not run: both weight stores and the jitter buffer | `make gate` (`gate-test`, with `GATE_UNITS` but for the default build) |
 | Top-level tests on netlists of the other units (jitter buffer and weight stores, commit 156cc9e), on earlier commits with the same cells ("Gate-level simulation") | one top-level test passes | `dl_basic` and `ul_basic` pass | `make gate` (`gate-test` with `GATE_UNITS`) |
@@ -187,9 +187,9 @@ play-out runs, `make sta-top` has not finished, and `make gate` has run on part 
   routing at the list request and hold inputs of its lanes, which fan out from the ports across the
   lane grid in one cycle. Every lane now has its own count request and hold registers, and the
   run has not been repeated.
-- `make synth` on commit 8130402, before the glue registers of the section tables and the UL
-  capture, fails hold at the fast corner by 6.6 ps in the ingress (62
-  endpoints, `i_tb` into the side FIFO) and the play-out (274 endpoints, `i_bf_y` into its FIFO).
+- `make synth` (13 runs on commit b40d560, the ingress and egress on commit c9394fa) fails hold at
+  the fast corner by 6.6 ps in the ingress (62 endpoints, `i_tb` into the side FIFO) and the
+  play-out (274 endpoints, `i_bf_y` into its FIFO).
   Both are input ports that write a register file directly, and the 30 ps minimum input delay of the
   port reaches the macro at 43.4 ps against its 50 ps hold. In the design flops of other units drive
   them, and with those drivers both met hold in `make sta-top` at the former 1,628 ps period, but
