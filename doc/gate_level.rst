@@ -41,72 +41,71 @@ with an unknown enable writes X. Verilator turns the X of the models into random
 Netlists of the runs
 --------------------
 
-The latest runs are on the netlists of ``make synth`` on commit 8130402 (synthesis note, "Results"),
-with the RTL of that commit for the units that ran as RTL. Each build ran on one job
-(``JOBS=1``), at most two at a time, beside layout runs that held up to 11 GB. The default build
-was stopped twice by hand when free memory fell to 1.5 GB and to 0.2 GB, and its finished blocks
-were kept when it was started again. The jitter buffer build needs 7.5 GB in one process and the X check 11 GB, and
-neither fitted beside the other builds and the layout runs, so neither ran on this commit. The
-weight store build was not started for lack of time. A unit
-whose netlist has not run a top-level test on commit 8130402 is listed with its last build under
-"Top-level tests".
+The latest runs are on the netlists of ``make synth`` at the 1,627.604 ps core period (synthesis
+note, "Results"). Thirteen unit netlists are from commit b40d560, and those of the ingress and egress
+from commit c9394fa. The glue netlist of ``gfh_top`` is from commit b40d560, and ``gfh_top`` is the
+same on both commits. The units that ran as RTL are those of commit 7c9d6f2, where the RTL of the
+other thirteen units is the same as on b40d560 and the crossing FIFO of the ingress and egress is the
+one before commit c9394fa.
+
+Each build ran with ``JOBS=2``, one at a time, beside layout runs, ``make sta-top`` and test
+builds. A build was started only when its own need plus 3 GB was free, and free memory stayed above
+1.5 GB during every build (1.9 GB at the lowest, in the default build). The section table build was
+stopped once by hand to leave the memory to the jitter buffer build first, and was started again
+with its finished blocks kept.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Netlists
-     - Commit
+     - Commit of the netlists
      - Result
    * - ``dl_basic`` and ``ul_basic``
      - the nine default units
-     - 8130402
+     - b40d560, ingress and egress c9394fa
      - both pass
    * - ``dl_basic`` and ``ul_basic``
-     - ``gfh_csr``
-     - 8130402
-     - both pass
-   * - ``dl_basic`` and ``ul_basic``
-     - ``gfh_tx_sched``, ``gfh_ul_capture``
-     - 8130402
-     - both pass
-   * - ``dl_basic`` and ``ul_basic``
-     - ``gfh_sect_table``, ``gfh_sect_table_dl``
-     - 8130402
+     - ``gfh_dl_jb``
+     - b40d560
      - both pass
    * - ``dl_basic`` and ``ul_basic``
      - ``gfh_weight_store``, ``gfh_weight_store_ul``
-     - 8130402
-     - not run
+     - b40d560
+     - both pass
    * - ``dl_basic`` and ``ul_basic``
-     - ``gfh_dl_jb``
-     - 8130402
-     - not run
+     - ``gfh_csr``
+     - b40d560
+     - both pass
+   * - ``dl_basic`` and ``ul_basic``
+     - ``gfh_tx_sched``, ``gfh_ul_capture``
+     - b40d560
+     - both pass
+   * - ``dl_basic`` and ``ul_basic``
+     - ``gfh_sect_table``, ``gfh_sect_table_dl``
+     - b40d560
+     - both pass
    * - X check
      - glue and all 15 unit runs
-     - 8130402
-     - not run
-   * - X check
-     - glue and all 15 unit runs
-     - e09af04, former 1,628 ps period
+     - b40d560, ingress and egress c9394fa
      - passes
 
 Top-level tests
 ---------------
 
 ``make gate`` builds the RTL top with the units of ``GATE_UNITS`` as netlists and the others as RTL.
-By default these are nine units, 402,074 cells or 40 % of the 1,016,084 cells of the synthesis
+By default these are nine units, 402,297 cells or 39 % of the 1,021,870 cells of the synthesis
 table:
 
 - ``gfh_time_base`` (6,231 cells)
 - ``gfh_csr`` (54,100 cells)
-- ``gfh_ingress`` (24,515 cells)
+- ``gfh_ingress`` (24,413 cells)
 - ``gfh_bfp_decomp`` (12,833 cells)
 - ``gfh_dl_beamformer`` (112,532 cells)
 - ``gfh_ul_combiner`` (114,977 cells)
 - ``gfh_playout`` (22,302 cells)
-- ``gfh_egress`` (25,384 cells)
-- ``gfh_tx_sched`` (29,200 cells)
+- ``gfh_egress`` (25,446 cells)
+- ``gfh_tx_sched`` (29,463 cells)
 
 They carry the downlink from the MAC through the decompressor, and from the play-out scheduler through
 the beamformer to the radio, and the uplink from the radio through the combiner and from the transmit
@@ -132,65 +131,68 @@ Verilator call only write the makefiles, rewrites the rule with grouped targets 
 itself. ``JOBS`` sets how many blocks are verilated and compiled at once, and each Verilator run
 takes about 3 GB.
 
-Each build ran through the ``gate-test`` target of ``syn/gate.mk`` in its own folder, for example
-``make -f syn/gate.mk JOBS=1 GATE_DIR=build/gate_csr GATE_UNITS=gfh_csr gate-test``, and the default
-build in ``build/gate``. Both tests ran on the seeds of ``dv/tb/tests.list`` (11 and 31) and simulated
-189 us and 257 us. The table gives the latest build of every unit. The units of a build on an older
-commit have the same cells on commit 8130402.
+Each build ran through the ``gate-test`` target of ``syn/gate.mk`` in ``build/gate``, for example
+``make -f syn/gate.mk JOBS=2 GATE_UNITS=gfh_csr gate-test``, and the default build without
+``GATE_UNITS``. Both tests ran on the seeds of ``dv/tb/tests.list`` (11 and 31) and simulated
+189 us and 257 us. Every unit netlist of the synthesis ran in one of the six builds.
 
 .. list-table::
    :header-rows: 1
 
    * - Netlists
-     - Commit
+     - Commit of the netlists
      - ``dl_basic``
      - ``ul_basic``
      - Build time
      - Peak memory of the build
    * - the nine default units
-     - 8130402
-     - passes (214.7 s)
-     - passes (286.9 s)
-     - 25 min 20 s on one job, after the restart
+     - b40d560, ingress and egress c9394fa
+     - passes (46.7 s)
+     - passes (73.2 s)
+     - 12 min 55 s
      - 3.5 GB
+   * - ``gfh_dl_jb``
+     - b40d560
+     - passes (16.7 s)
+     - passes (24.7 s)
+     - 18 min 23 s
+     - 7.5 GB
+   * - ``gfh_weight_store``, ``gfh_weight_store_ul``
+     - b40d560
+     - passes (14.8 s)
+     - passes (22.9 s)
+     - 3 min 35 s
+     - 1.3 GB
    * - ``gfh_csr``
-     - 8130402
-     - passes (19.8 s)
-     - passes (21.0 s)
-     - 5 min 37 s on one job
-     - 1.1 GB
+     - b40d560
+     - passes (9.3 s)
+     - passes (11.6 s)
+     - 2 min 15 s
+     - 1.0 GB
    * - ``gfh_tx_sched``, ``gfh_ul_capture``
-     - 8130402
-     - passes (26.2 s)
-     - passes (40.2 s)
-     - 9 min 56 s on one job
+     - b40d560
+     - passes (17.9 s)
+     - passes (25.6 s)
+     - 4 min 46 s
      - 2.2 GB
    * - ``gfh_sect_table``, ``gfh_sect_table_dl``
-     - 8130402
-     - passes (90.6 s)
-     - passes (126.0 s)
-     - 25 min 10 s on one job
-     - 2.9 GB
-   * - ``gfh_weight_store``, ``gfh_weight_store_ul``
-     - 156cc9e
-     - passes (26.8 s)
-     - passes (40.3 s)
-     - 6 min 43 s
-     - 1.3 GB
-   * - ``gfh_dl_jb``
-     - 156cc9e
-     - passes (61.6 s)
-     - passes (60.9 s)
-     - 22 min 27 s
-     - 7.5 GB
+     - b40d560
+     - passes (25.3 s)
+     - passes (35.2 s)
+     - about 6 min in two attempts
+     - at least 2.8 GB
 
-Test times are processor time. Build times are wall time of the block builds on a machine shared
-with two detailed routes and other builds, and peak memory is that of the largest single process of
-the block builds. In ``ul_basic`` the transmit scheduler and egress sent 6 frames to the MAC model. The
-weight stores and the jitter buffer last ran as netlists on commit 156cc9e. The jitter buffer build needed 7.5 GB in one process, far more than the other blocks, so it
-should not run beside another large build. Both tests write random weights and commit them before the
-first slot, so the weight store netlists took APB writes, a commit and the reads of the beamformer and
-combiner. No fault was found in any of these builds.
+Test times are processor time. Build times are wall time of the block builds on two jobs, on a
+machine shared with layout runs and other builds, and peak memory is that of the largest single
+process of the block builds. The first Verilator call, which reads the design and writes the
+makefiles, comes on top of these figures, and for the default build it took 2 min 52 s and 3.9 GB.
+The section table build was stopped by hand after its first 6 minutes and finished in a second
+attempt, so its time is the sum of both. Its peak is a lower bound, read from the process list for
+the section table block before the stop. In ``ul_basic`` the transmit scheduler and egress sent 6
+frames to the MAC model. The jitter buffer build needed 7.5 GB in one process, far more than the
+other blocks, so it should not run beside another large build. Both tests write random weights and commit them before
+the first slot, so the weight store netlists took APB writes, a commit and the reads of the
+beamformer and combiner. No fault was found in any of these builds.
 
 Whole netlist in Verilator
 --------------------------
@@ -228,9 +230,9 @@ Two RTL faults were found at gate level and are fixed. Both passed every RTL tes
   (``gfh_async_fifo``) never left X. Its request, wait and pending flags are not reset, so that the
   handshake runs during the reset of one domain, and in reset they took their next state from their
   own value and from the other domain's flags. The FIFO now loads each side's flags with their
-  in-reset state (flag up, no wait) after 16 cycles of that side's reset. Every reachable state has
-  left the wait for an old echo by then, so nothing changes in operation, and the echo flops follow
-  from the known flags within a few cycles.
+  in-reset state (flag up, no wait) once 16 cycles of that side's reset have passed, for as long as
+  the reset lasts. Every reachable state has left the wait for an old echo by then, so nothing
+  changes in operation, and the echo flops follow from the known flags within a few cycles.
 
 X check
 -------
@@ -242,7 +244,7 @@ resets are held low together for 16 MAC cycles (26 core cycles), the power-up mi
 specification. Only the inputs that their protocols keep low are driven: ``i_mac_rx_tvalid``,
 ``i_rrx_tvalid``, ``i_psel``, ``i_penable`` and ``i_pps``. Every other input, the ``tready`` inputs included, stays X. After each
 reset is released at an edge of its clock, the bench samples the control outputs at every falling
-edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
+edge for 256 core cycles (162 MAC cycles) and fails on any X or Z.
 
 .. list-table::
    :header-rows: 1
@@ -262,20 +264,20 @@ edge for 256 core cycles (163 MAC cycles) and fails on any X or Z.
    * - ``o_mac_tx_tvalid``, ``o_mac_tx_tlast``
      - known
 
-``make -f syn/gate.mk gate-xcheck`` has not run on the netlists of commit 8130402. It passes on the
-netlists of commit e09af04 at the former 1,628 ps period, its 15 unit runs and the glue of ``make sta-top`` on the same commit, and every control output is known
-after reset. The Icarus build took 2 min 43 s with a peak of 10.9 GB, and the run took 1 min 52 s with
-3.8 GB, so about 11 GB must be free for the build. The check passed before on the netlists of commits
-758dfac, f0e1d72 and 4dc6cfd.
+``make -f syn/gate.mk gate-xcheck`` passes on the netlists of the runs above, with the ingress and
+egress of commit c9394fa and the other thirteen units and the glue of commit b40d560, and every
+control output is known after reset. The Icarus build took 3 min 2 s with a peak of 11.0 GB, and the
+run took 2 min 8 s with 3.8 GB, so about 11 GB must be free for the build. The check passed before
+on the netlists of commit e09af04 at the former 1,628 ps period, and of commits 758dfac, f0e1d72 and
+4dc6cfd.
 
 Not run
 -------
 
 - The whole netlist in Verilator (above). Icarus runs it at about one core cycle per second (282 core
   cycles in 4 min 51 s from X), so a top-level test there would take more than a day.
-- No build had all 15 unit netlists under the testbench at once. On commit 8130402 twelve units ran
-  as netlists in four builds, and the jitter buffer and weight stores last ran on commit 156cc9e.
-- The X check has not run on the netlists of commit 8130402.
+- No build had all 15 unit netlists under the testbench at once. Every unit netlist ran in one of
+  six builds, with at most nine in one build.
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.
 - No timing was simulated. The netlists have no delays, and no SDF was annotated.
 - The X check covers the start from power-up only, with both resets together.

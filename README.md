@@ -104,9 +104,8 @@ the Debian packages it needs and runs the test command.
 | Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
 | Setup and hold at both corners (WC, BC) at the 1,627.604 ps core period with the crossing bounds, 15 unit instances (1,016,084 cells on commit 8130402) before placement | no negative slack | fails. Every unit meets setup at both corners, the closest the transmit scheduler with 253.0 ps at WC. Hold fails at BC by 6.6 ps in the ingress (62 endpoints) and the play-out (274 endpoints), at input ports that write a register file directly. Every crossing group meets its bounds, the worst by 1,420.4 ps of maximum delay (WC) and 48.9 ps of minimum delay (BC), with no open endpoint | `make synth` |
 | Paths between units at the 1,627.604 ps core period, setup and hold at both corners, with the crossing groups, unit netlists of commit 8130402 | no negative setup or hold slack at either corner, every crossing bounded | not finished: stopped by hand after 34 min with the input ports into 14 of the 15 units reported, every one meeting setup and hold at both corners (closest 435.0 ps of setup and 12.6 ps of hold at WC, the core reset). The pairs between units, the output ports and the crossing groups were not reached. At the former 1,628 ps period (commit e09af04, setup at WC and hold at BC only) every pair met both, the closest by 149.4 ps (uplink section table into the transmit scheduler) and 9.4 ps of hold | `make sta-top` |
-| Top-level tests on netlists of commit 8130402 (the nine default units; CSR; transmit scheduler with UL capture; both section tables), one build each, the other units as RTL | one top-level test passes | `dl_basic` and `ul_basic` pass in every build. Not run: both weight stores and the jitter buffer | `make gate` (`gate-test`, with `GATE_UNITS` but for the default build) |
-| Top-level tests on netlists of the other units (jitter buffer and weight stores, commit 156cc9e), on earlier commits with the same cells ("Gate-level simulation") | one top-level test passes | `dl_basic` and `ul_basic` pass | `make gate` (`gate-test` with `GATE_UNITS`) |
-| X check of the whole netlist in Icarus | every control output known after a reset from X | not run on the netlists of commit 8130402, because its build needs 11 GB and did not fit beside the layout runs. Passes on the netlists of commit e09af04 at the former 1,628 ps period | `make gate` (`gate-xcheck`) |
+| Top-level tests on the netlists of `make synth` (13 units of commit b40d560, ingress and egress of commit c9394fa) in six builds (the nine default units; jitter buffer; both weight stores; CSR; transmit scheduler with UL capture; both section tables), the other units as RTL of commit 7c9d6f2 | one top-level test passes | `dl_basic` and `ul_basic` pass in every build, and every unit netlist ran in one of them | `make gate` (`gate-test`, with `GATE_UNITS` but for the default build) |
+| X check of the whole netlist in Icarus, the same unit netlists and the glue of commit b40d560 | every control output known after a reset from X | every control output known | `make gate` (`gate-xcheck`) |
 
 `make test` starts the full-load run first and runs the other tests beside it, and prints one line per
 target with its figure and verdict. The MAC model spaces frames as a 25GbE line does, with 24 bytes of
@@ -152,8 +151,7 @@ CSR block and the UL section lane pass so far. The jitter buffer and both weight
 been laid out to the end, the glue runs of both section tables and of the UL capture have not been
 laid out on their new registers, and the top level is not laid out ("Layout",
 section "Results"). At that period `make synth` fails hold at the fast corner in the ingress and
-play-out runs, `make sta-top` has not finished, and `make gate` has run on part of the netlists only
-("Known issues").
+play-out runs, and `make sta-top` has not finished ("Known issues").
 
 ## Known issues
 
@@ -198,10 +196,6 @@ play-out runs, `make sta-top` has not finished, and `make gate` has run on part 
   minutes beside the layout runs and was stopped after the input ports into 14 units, so the pairs
   between units, the output ports and the crossing groups still rest on commit e09af04 at the former
   1,628 ps period, with setup at the slow corner and hold at the fast corner only.
-- `make gate` has not run the jitter buffer and weight store netlists of commit 8130402, nor the X
-  check on them. The jitter buffer build (7.5 GB in one process) and the X check (11 GB) did not fit
-  beside the layout runs, and the weight store build was not started for lack of time. Their last
-  runs are on commits 156cc9e and e09af04.
 - The functional testbench clocks the core at 1,628 ps, because its time unit is 1 ps. The ratio of
   the two clocks is then 0.02% off, which the line-rate and deadline figures of the tests carry.
 - The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
