@@ -575,13 +575,12 @@ netlists of ``make synth``, and runs outside CI.
   is the glue of the top level, 3,497 cells: the OR trees that merge the counter and interrupt events,
   and the split of the C-plane record valid by direction.
 - ``syn/sta_top.tcl`` links the glue and the 15 unit netlists (``1_2_yosys.v`` of each run) under
-  ``gfh_top`` in OpenROAD, flat, 1,019,581 cells in all on commit 8130402. Every instance takes the run with its own
+  ``gfh_top`` in OpenROAD, flat. Every instance takes the run with its own
   parameters, so ``u_dl_sect_table`` and ``u_ul_weights`` take the ``gfh_sect_table_dl`` and
   ``gfh_weight_store_ul`` netlists, renamed. The Verilog reader takes no parameter lists, so
   ``syn/synth.mk`` strips them from the glue netlist.
 - ``syn/constraint.sdc`` is read at the top ports, so both clocks and all port delays are those of the
-  block. ``repair_design -pre_placement`` then buffers the whole design as in the unit runs, which adds
-  171,210 buffers.
+  block. ``repair_design -pre_placement`` then buffers the whole design as in the unit runs.
 - Every top-level net is traced from the unit pins that it reaches, back through the glue cells, to
   the unit pins or input ports that drive it. For every pair of driving and receiving unit, OpenSTA
   reports the paths through the driving pins and then the receiving pins, setup and hold at WC and
@@ -595,139 +594,68 @@ groups and the worst setup and hold slack of the whole design follow the pairs.
 At the current period
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make sta-top`` on commit 8130402, on the 15 unit netlists of the table above and the glue
-synthesized on the same commit (3,497 cells), did not finish. It linked 1,190,776 cells once
-buffered and then reported each pair in about 1.4 minutes on the shared machine, four checks a pair.
-At that pace the whole run would have taken about two hours, and it was stopped by hand after
-34 min (at most 7.1 GB), with 14 pairs reported: the input ports of the top level into 14 units.
-The input ports into ``u_ul_weights``, every pair between units, the output ports, the crossing
-groups and the whole-design slacks were not reached, so the check is a failure until a full run
-passes.
+``make sta-top`` ran to its end on the 15 unit netlists of the table above (13 of commit b40d560, the
+ingress and egress of commit c9394fa) and the glue of commit b40d560 (3,497 cells), whose RTL is the
+same at c9394fa. The linked design held 1,196,895 cells once buffered. The run took 42 minutes on the
+shared machine, at most 7.2 GB.
 
-Every reported pair meets setup and hold at both corners, with no failing endpoint. The closest are
-the core reset into egress for setup (435.0 ps at WC) and the core reset into the jitter buffer and
-egress for hold (12.6 ps at WC). Slacks are in picoseconds.
+Every one of the 76 pairs of driving and receiving unit, input ports and output ports included, meets
+setup and hold at both corners, with no failing endpoint. All 16 crossing groups of the ingress and
+egress meet their bounds at both corners, the same figures as in the unit runs (the closest 652.7 ps
+of maximum delay at WC and 36.7 ps of minimum delay at BC), and no crossing endpoint is open. Over
+the whole linked design the worst slacks are 422.3 ps of setup at WC, 736.2 ps of setup at BC,
+12.6 ps of hold at WC and 9.4 ps of hold at BC.
+
+The two input ports that miss hold in their unit runs meet it with the flops that drive them. The
+beamformer chain output register into the play-out FIFO's write data has 9.8 ps of hold at BC, the
+closest pair of the run, and the time base's ``now_r`` into the side FIFO of the ingress 23.7 ps.
+The capture buffer's read word, which now reaches the egress through the bank mux, meets setup
+with 591.5 ps at WC.
+
+The closest pairs of each check, slacks in picoseconds:
 
 .. list-table::
    :header-rows: 1
 
-   * - Driving
-     - Receiving unit
-     - Setup WC (ps)
-     - Setup BC (ps)
-     - Hold WC (ps)
-     - Hold BC (ps)
-     - Failing endpoints
-   * - input ports
-     - ``u_bfp_decomp``
-     - 752.5
-     - 1,045.9
-     - 31.2
-     - 31.1
-     - 0
-   * - input ports
+   * - Check
+     - Driving
+     - Receiving
+     - Slack
+   * - setup WC
      - ``u_csr``
-     - 874.9
-     - 1,104.7
-     - 44.2
-     - 36.1
-     - 0
-   * - input ports
-     - ``u_dl_beamformer``
-     - 1,260.0
-     - 1,282.8
-     - 38.2
-     - 33.8
-     - 0
-   * - input ports
-     - ``u_dl_jb``
-     - 750.0
-     - 1,034.0
-     - 12.6
-     - 22.1
-     - 0
-   * - input ports
-     - ``u_dl_sect_table``
-     - 976.0
-     - 1,147.9
-     - 99.3
-     - 63.5
-     - 0
-   * - input ports
-     - ``u_dl_weights``
-     - 921.9
-     - 1,124.7
-     - 163.2
-     - 96.4
-     - 0
-   * - input ports
-     - ``u_egress``
-     - 435.0
-     - 890.1
-     - 12.6
-     - 22.1
-     - 0
-   * - input ports
-     - ``u_ingress``
-     - 900.6
-     - 1,107.4
-     - 15.9
-     - 23.7
-     - 0
-   * - input ports
-     - ``u_playout``
-     - 805.4
-     - 1,067.4
-     - 126.7
-     - 78.6
-     - 0
-   * - input ports
-     - ``u_time_base``
-     - 1,049.7
-     - 1,183.5
-     - 35.9
-     - 33.2
-     - 0
-   * - input ports
      - ``u_tx_sched``
-     - 914.8
-     - 1,117.4
-     - 124.7
-     - 75.1
-     - 0
-   * - input ports
-     - ``u_ul_capture``
-     - 795.7
-     - 963.9
-     - 15.9
+     - 548.9
+   * - setup WC
+     - input ports
+     - ``u_egress``
+     - 561.1
+   * - setup BC
+     - input ports
+     - ``u_egress``
+     - 948.4
+   * - hold WC
+     - input ports (``i_rst_n``)
+     - ``u_dl_jb``, ``u_egress``
+     - 12.6
+   * - hold BC
+     - ``u_dl_beamformer``
+     - ``u_playout``
+     - 9.8
+   * - hold BC
+     - input ports (``i_rst_n``)
+     - ``u_dl_jb``, ``u_egress``
+     - 22.1
+   * - hold BC
+     - ``u_time_base``
+     - ``u_ingress``
      - 23.7
-     - 0
-   * - input ports
-     - ``u_ul_combiner``
-     - 1,192.0
-     - 1,248.8
-     - 31.2
-     - 31.1
-     - 0
-   * - input ports
-     - ``u_ul_sect_table``
-     - 949.6
-     - 1,131.2
-     - 99.8
-     - 63.8
-     - 0
-
-The hold failures of the ingress and play-out runs, and the paths through ``o_car_load`` of the
-CSR block, lie on pairs between units, which this run did not reach. At this period they have no
-figure with their real drivers.
 
 At the former period
 ~~~~~~~~~~~~~~~~~~~~
 
 The run below is ``make sta-top`` on commit e09af04, at the former 1,628 ps period with setup at WC
 and hold at BC only, on the netlists of that commit and the glue synthesized on it (3,497 cells). It
-took 16 min 41 s on one job, with at most 7.1 GB, and linked 1,186,368 cells once buffered. It is
-the latest figure for every pair between units.
+took 16 min 41 s on one job, with at most 7.1 GB, and linked 1,186,368 cells once buffered.
 
 Every crossing meets setup at WC and hold at BC, and no endpoint fails. Slacks are in picoseconds, and
 the last two rows take the ports of the top level together.

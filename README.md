@@ -103,7 +103,7 @@ the Debian packages it needs and runs the test command.
 | Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,774 of 3,781) and 99.5% of branches (1,453 of 1,461) after 33 listed exclusions, on commit 1b33bec, every cover point hit but 1 excluded with its reason | `make coverage` |
 | Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
 | Setup and hold at both corners (WC, BC) at the 1,627.604 ps core period with the crossing bounds, 15 unit instances (1,021,870 cells, 13 runs on commit b40d560 and the ingress and egress on commit c9394fa) before placement | no negative slack | fails. Every unit meets setup at both corners, the closest the CSR block with 334.5 ps at WC. Hold fails at BC by 6.6 ps in the ingress (62 endpoints) and the play-out (274 endpoints), at input ports that write a register file directly. Every crossing group meets its bounds, the reset flags and echoes of both FIFOs included, the worst by 652.7 ps of maximum delay (WC) and 36.7 ps of minimum delay (BC), with no open endpoint | `make synth` |
-| Paths between units at the 1,627.604 ps core period, setup and hold at both corners, with the crossing groups, unit netlists of commit 8130402 | no negative setup or hold slack at either corner, every crossing bounded | not finished: stopped by hand after 34 min with the input ports into 14 of the 15 units reported, every one meeting setup and hold at both corners (closest 435.0 ps of setup and 12.6 ps of hold at WC, the core reset). The pairs between units, the output ports and the crossing groups were not reached. At the former 1,628 ps period (commit e09af04, setup at WC and hold at BC only) every pair met both, the closest by 149.4 ps (uplink section table into the transmit scheduler) and 9.4 ps of hold | `make sta-top` |
+| Paths between units at the 1,627.604 ps core period, setup and hold at both corners, with the crossing groups, on the unit netlists of `make synth` (13 of commit b40d560, ingress and egress of commit c9394fa) | no negative setup or hold slack at either corner, every crossing bounded | passes. All 76 pairs of units and ports meet setup and hold at both corners with no failing endpoint, the closest 548.9 ps of setup (CSR into the transmit scheduler, WC) and 9.8 ps of hold (beamformer into the play-out FIFO, BC). All 16 crossing groups meet their bounds with no open endpoint. Whole design: 422.3 ps of setup and 9.4 ps of hold at the worst corner | `make sta-top` |
 | Top-level tests on the netlists of `make synth` (13 units of commit b40d560, ingress and egress of commit c9394fa) in six builds (the nine default units; jitter buffer; both weight stores; CSR; transmit scheduler with UL capture; both section tables), the other units as RTL of commit 7c9d6f2 | one top-level test passes | `dl_basic` and `ul_basic` pass in every build, and every unit netlist ran in one of them | `make gate` (`gate-test`, with `GATE_UNITS` but for the default build) |
 | X check of the whole netlist in Icarus, the same unit netlists and the glue of commit b40d560 | every control output known after a reset from X | every control output known | `make gate` (`gate-xcheck`) |
 
@@ -190,12 +190,8 @@ play-out runs, and `make sta-top` has not finished ("Known issues").
   play-out (274 endpoints, `i_bf_y` into its FIFO).
   Both are input ports that write a register file directly, and the 30 ps minimum input delay of the
   port reaches the macro at 43.4 ps against its 50 ps hold. In the design flops of other units drive
-  them, and with those drivers both met hold in `make sta-top` at the former 1,628 ps period, but
-  the run at the current period did not reach them (next item).
-- `make sta-top` did not finish at the 1,627.604 ps period. It reported each pair in about 1.4
-  minutes beside the layout runs and was stopped after the input ports into 14 units, so the pairs
-  between units, the output ports and the crossing groups still rest on commit e09af04 at the former
-  1,628 ps period, with setup at the slow corner and hold at the fast corner only.
+  them, and with those drivers `make sta-top` finds 23.7 ps (ingress) and 9.8 ps (play-out) of hold
+  at the fast corner, so the miss belongs to the unit run's port budget alone.
 - The functional testbench clocks the core at 1,628 ps, because its time unit is 1 ps. The ratio of
   the two clocks is then 0.02% off, which the line-rate and deadline figures of the tests carry.
 - The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
