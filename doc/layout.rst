@@ -581,6 +581,17 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - 19 min
      - 10.7 GB
      - pass
+   * - ``gfh_bfp_comp`` (part)
+     - c9394fa
+     - 19,047
+     - 265.1
+     - 912.1
+     - 71.2
+     - 44.0
+     - none
+     - 53 min
+     - 6.7 GB
+     - pass
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit
@@ -610,6 +621,11 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
   cores each, beside ``make synth`` and test builds. Their RTL is unchanged since. The glue runs
   placed the four chains of their part's abstract views on ``syn/pdn_glue.tcl``, and every supply
   pin of the chains is connected.
+- ``gfh_bfp_comp`` of commit c9394fa ran with the flow commands of ``make pnr`` outside it, three at a
+  time on three cores each, beside ``make sta-top``, ``make gate`` and a CI run, with detailed routing
+  started only when its memory was free. Its RTL is unchanged since commit b40d560. Its abstract views
+  were written, and the UL capture glue run that uses them was started on the same commit and stopped
+  in placement for lack of time, so it has no row and counts as no attempt.
 - No other run has been made at this period. The rows below are the runs at the former period.
 
 At the former period
