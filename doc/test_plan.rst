@@ -1150,7 +1150,7 @@ These tests were added for points that the other tests did not reach.
        padded to 60 bytes. All three symbols are exact and nothing is dropped or missing.
 
 The figures below come from ``make coverage`` in the run of ``.ci/run`` on a clean clone of commit
-8c87134, over 121 runs (the tests of ``tests.list`` that are not listed as known issues, and the 5
+c9394fa, over 129 runs (the tests of ``tests.list`` that are not listed as known issues, and the 6
 unit testbenches). The ``?:`` arms are not held to the target. The two branches of the play-out that no test
 reaches are the saturation arms of the counters behind the rebase-length and section-write
 assertions, which are not synthesized and have no exclusion.
@@ -1168,11 +1168,11 @@ assertions, which are not synthesized and have no exclusion.
      - 54 of 54, 100%
      - 6 of 6
    * - ``common``
-     - 126 of 126, 100%
-     - 48 of 48, 100%
+     - 122 of 122, 100%
+     - 52 of 52, 100%
      - 4 of 4
    * - ``csr``
-     - 484 of 484, 100%
+     - 483 of 483, 100%
      - 222 of 222, 100%
      - 43 of 44
    * - ``egress``
@@ -1180,7 +1180,7 @@ assertions, which are not synthesized and have no exclusion.
      - 202 of 202, 100%
      - 24 of 24
    * - ``ingress``
-     - 548 of 551, 99.5%
+     - 549 of 552, 99.5%
      - 212 of 215, 98.6%
      - 54 of 54
    * - ``jb``
@@ -1192,9 +1192,9 @@ assertions, which are not synthesized and have no exclusion.
      - 173 of 175, 98.9%
      - 38 of 40
    * - ``sect``
-     - 457 of 457, 100%
-     - 151 of 151, 100%
-     - 44 of 44
+     - 490 of 490, 100%
+     - 158 of 158, 100%
+     - 48 of 48
    * - ``time``
      - 79 of 79, 100%
      - 22 of 22, 100%
@@ -1208,13 +1208,13 @@ assertions, which are not synthesized and have no exclusion.
      - 112 of 112, 100%
      - 16 of 16
    * - ``ulcap``
-     - 339 of 339, 100%
-     - 119 of 119, 100%
+     - 341 of 341, 100%
+     - 122 of 122, 100%
      - 14 of 14
    * - total
-     - 3,738 of 3,745, 99.8%
-     - 1,443 of 1,451, 99.4%
-     - 263 of 268, 98.1%
+     - 3,770 of 3,777, 99.8%
+     - 1,457 of 1,465, 99.5%
+     - 267 of 272, 98.2%
 
 The 33 exclusions remove 36 points, each with its reason in ``dv/coverage_waivers.txt``:
 
