@@ -592,6 +592,17 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - 53 min
      - 6.7 GB
      - pass
+   * - ``gfh_sect_lane_dl`` (part)
+     - c9394fa
+     - 23,824
+     - 242.9
+     - 750.0
+     - 70.4
+     - 36.4
+     - none
+     - 40 min
+     - 13.0 GB
+     - pass
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit
@@ -621,11 +632,12 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
   cores each, beside ``make synth`` and test builds. Their RTL is unchanged since. The glue runs
   placed the four chains of their part's abstract views on ``syn/pdn_glue.tcl``, and every supply
   pin of the chains is connected.
-- ``gfh_bfp_comp`` of commit c9394fa ran with the flow commands of ``make pnr`` outside it, three at a
+- ``gfh_bfp_comp`` and ``gfh_sect_lane_dl`` of commit c9394fa ran with the flow commands of ``make pnr`` outside it, three at a
   time on three cores each, beside ``make sta-top``, ``make gate`` and a CI run, with detailed routing
-  started only when its memory was free. Its RTL is unchanged since commit b40d560. Its abstract views
-  were written, and the UL capture glue run that uses them was started on the same commit and stopped
-  in placement for lack of time, so it has no row and counts as no attempt.
+  started only when its memory was free. Their RTL is unchanged since commit b40d560, and both wrote
+  their abstract views. The UL capture glue run was started on the same commit and stopped in
+  placement for lack of time, and the DL section table glue run was not started, so neither has a
+  row or counts as an attempt.
 - No other run has been made at this period. The rows below are the runs at the former period.
 
 At the former period

@@ -139,7 +139,7 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_weight_store_ul` | reduced | whole | not run | no layout |
 | `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | passes | passes |
 | `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | passes | passes |
-| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | not run, glue has new registers | lane passed on RTL that has gained a UL-only output since, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
+| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue not run on its new registers | lane passed on RTL that has gained a UL-only output since, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
 | `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane passes, glue not run on its new registers | lane passed on RTL that has changed since, glue misses setup by about 650 ps at `o_list_sect` (first attempt) |
 | `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue not run on its new registers | part passes, glue misses setup by 356.9 ps at the capture buffer read (second attempt), on RTL that has changed since |
 
