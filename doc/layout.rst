@@ -603,6 +603,28 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - 40 min
      - 13.0 GB
      - pass
+   * - ``gfh_ingress``
+     - c9394fa
+     - 31,059
+     - 404.0
+     - 876.0
+     - 31.5
+     - 28.1
+     - 683.8, 36.5
+     - 48 min
+     - 11.2 GB
+     - pass
+   * - ``gfh_egress``
+     - c9394fa
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - routed, stopped in the final report
+     - –
+     - fails the VSS connectivity check (first attempt at this commit)
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit
@@ -621,9 +643,22 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
   cores each, beside a CI run, test builds and ``make synth``, with detailed routing one run at a
   time. The UL lane ended its first router iteration with 6,409 violations, as on commit e1ffe83,
   and routed clean in its later iterations. Its RTL and that of the CSR block are unchanged since.
-  The ingress since differs only in the reduced build's header layer field, which leaves its
-  full-size logic as laid out.
-- The ingress meets hold at the fast corner after layout (23.8 ps), where ``make synth`` misses it
+  The ingress has a new crossing FIFO since (commit c9394fa) and was laid out again (next item).
+- The ingress of commit c9394fa ran beside the runs above, its detailed routing held back about
+  40 minutes until its memory was free, so it took 116 minutes of wall time for 48 minutes of flow
+  steps. The reset flags and echoes of its crossing FIFO are now crossing groups of their own, and
+  the closest maximum delay is the read side's flag into the MAC domain (683.8 ps within its
+  813.802 ps bound), the closest minimum delay the read side's echo (36.5 ps at BC). Every group
+  meets both delays at both corners and no crossing endpoint is open.
+- The egress of commit c9394fa routed with no router violation, and the flow's final report then
+  stopped on its check of supply connectivity (PSM-0069). Fourteen M1 rail segments of VSS, from x =
+  147.15 µm to the core's right edge at 151.15 µm near the bottom (y = 5.4 to 7.0 µm) and the top
+  (y = 91.8 to 92.9 µm) of the core, reach no VSS stripe, and 101 cells sit on them: 65 fillers, 28
+  edge cells and 8 other cells. The macro placer put the RAM macros elsewhere than on commit 96463e3,
+  where the egress passed. The run wrote no final metrics, so ``syn/pnr_check.tcl`` stopped as well and
+  the run has no timing figures. A second attempt needs the grid or the macro halo changed so that
+  these rows are reached, as the UL section lane needed (``MACRO_ROWS_HALO_X``), and has not been made.
+- The ingress meets hold at the fast corner after layout (28.1 ps), where ``make synth`` misses it
   by 6.6 ps at the side FIFO's write ports before clock-tree synthesis and repair.
 - The UL section table glue run of commit 1b33bec stopped before synthesis, because the lane run
   had not written its abstract views (the ``generate_abstract`` step of ``make pnr``), so it has no

@@ -130,9 +130,9 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_time_base` | full | whole | passes | passes |
 | `gfh_bfp_decomp` | full | whole | not run | passes |
 | `gfh_playout` | full | whole | not run | passes |
-| `gfh_ingress` | full | whole | passes | passes |
+| `gfh_ingress` | full | whole | passes, with the new crossing FIFO | passes |
 | `gfh_tx_sched` | full | whole | not run | passes |
-| `gfh_egress` | full | whole | passes | passes |
+| `gfh_egress` | full | whole | fails the VSS connectivity check with the new crossing FIFO (first attempt), passed on commit 96463e3 before it | passes |
 | `gfh_csr` | reduced | whole | passes | passes, on RTL that has changed since |
 | `gfh_dl_jb` | reduced | whole | stopped in detailed routing (first attempt) | no layout |
 | `gfh_weight_store` | reduced | whole | stopped in detailed routing for lack of memory (first attempt) | no layout |
@@ -145,13 +145,15 @@ commit and figures of each run are in "Layout", section "Results".
 
 ## Release status
 
-Release 1.0 is not declared. Layout is not complete at the core period of 1,627.604 ps with the
-crossing bounds and the checks at both corners, which the time base, the egress, the ingress, the
-CSR block and the UL section lane pass so far. The jitter buffer and both weight stores have never
-been laid out to the end, the glue runs of both section tables and of the UL capture have not been
-laid out on their new registers, and the top level is not laid out ("Layout",
-section "Results"). At that period `make synth` fails hold at the fast corner in the ingress and
-play-out runs, and `make sta-top` has not finished ("Known issues").
+Release 1.0 is not declared. At the core period of 1,627.604 ps with the crossing bounds and the
+checks at both corners, the time base, the ingress, the CSR block, the beamformer and combiner (parts
+and glue runs), both section lanes and the BFP compressor part pass. The egress with its new crossing
+FIFO fails the supply check of its layout, the BFP decompressor, play-out and transmit scheduler have
+not been laid out at this period, the jitter buffer and both weight stores have never been laid out
+to the end, the glue runs of both section tables and of the UL capture have not been laid out on
+their new registers, and the top level is not laid out ("Layout", section "Results"). `make sta-top`
+and `make gate` pass at this period, and `make synth` reports a hold miss at two unit input ports
+that `make sta-top` shows met by their drivers ("Known issues").
 
 ## Known issues
 
@@ -193,6 +195,10 @@ play-out runs, and `make sta-top` has not finished ("Known issues").
   at the fast corner, so the miss belongs to the unit run's port budget alone.
 - The functional testbench clocks the core at 1,628 ps, because its time unit is 1 ps. The ratio of
   the two clocks is then 0.02% off, which the line-rate and deadline figures of the tests carry.
+- The egress layout of commit c9394fa fails the supply check of the layout: fourteen VSS rail segments
+  between a RAM macro and the right core edge reach no stripe, with 8 logic cells among the 101 cells
+  on them ("Layout", section "At the core period"). Routing had no violation, and timing after layout
+  was not reported. This is the first attempt on that commit.
 - The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
   whole netlist did not build here. Verilator's hierarchical build passed 8.7 GB in its first step,
   and a flat build stopped in module inlining at 9.9 GB ("Gate-level simulation").
