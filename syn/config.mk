@@ -125,6 +125,16 @@ export MACRO_ROWS_HALO_X = 3
 export MACRO_ROWS_HALO_Y = 3
 endif
 
+# CELL ROWS OF THE EGRESS
+# The macro placer set a RAM macro of the egress 6 um from the right core edge, and the rows between
+# its 2 um row halo and the edge, 4 um wide, kept pieces of M1 rail that no VSS stripe reached, so
+# the final supply check failed (PSM-0069). Its rows keep the 6 um macro halo, which leaves no rows
+# between a macro and a core edge.
+ifeq ($(GFH_UNIT),gfh_egress)
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 6
+endif
+
 # PLACEMENT OF GLUE RUNS
 # Repair can put a buffer of a long net over a part, more than 25 um from the nearest free row, which is
 # past the default reach of detailed placement (500 sites, 100 rows), so glue runs allow twice that.
