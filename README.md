@@ -84,6 +84,10 @@ the Debian packages it needs and runs the test command.
 
 ## Measured results
 
+The `full_load`, `csr_access_bound`, numerical, coverage and mutant figures below are from the run
+of `.ci/run` on a clean clone of commit c9394fa, in which all six CI targets passed. The commit of
+each synthesis figure is in "Synthesis and timing".
+
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | DL sustained load, both carriers at 273 PRBs, 4 layers, 9-bit BFP, line-rate bursts in random order | zero ingress drops and zero radio-port underruns over 40 slots | 0 drops and 0 underruns over 40 slots, every carrier-symbol bit-exact to the C model | `make test` (`full_load`) |
@@ -101,7 +105,7 @@ the Debian packages it needs and runs the test command.
 | Shaper grant rule with the bucket and rate written at run time | proof at small sizes | proved by k-induction (k = 8) | `make formal` |
 | Egress sequence IDs through cuts and resets | proof at small sizes | proved by k-induction (k = 12) | `make formal` |
 | Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,770 of 3,777) and 99.5% of branches (1,457 of 1,465) after 33 listed exclusions, on commit c9394fa, every cover point hit but 1 excluded with its reason | `make coverage` |
-| Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
+| Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons, on commit c9394fa | `make mutants` |
 | Setup and hold at both corners (WC, BC) at the 1,627.604 ps core period with the crossing bounds, 15 unit instances (1,021,870 cells, 13 runs on commit b40d560 and the ingress and egress on commit c9394fa) before placement | no negative slack | fails. Every unit meets setup at both corners, the closest the CSR block with 334.5 ps at WC. Hold fails at BC by 6.6 ps in the ingress (62 endpoints) and the play-out (274 endpoints), at input ports that write a register file directly. Every crossing group meets its bounds, the reset flags and echoes of both FIFOs included, the worst by 652.7 ps of maximum delay (WC) and 36.7 ps of minimum delay (BC), with no open endpoint | `make synth` |
 | Paths between units at the 1,627.604 ps core period, setup and hold at both corners, with the crossing groups, on the unit netlists of `make synth` (13 of commit b40d560, ingress and egress of commit c9394fa) | no negative setup or hold slack at either corner, every crossing bounded | passes. All 76 pairs of units and ports meet setup and hold at both corners with no failing endpoint, the closest 548.9 ps of setup (CSR into the transmit scheduler, WC) and 9.8 ps of hold (beamformer into the play-out FIFO, BC). All 16 crossing groups meet their bounds with no open endpoint. Whole design: 422.3 ps of setup and 9.4 ps of hold at the worst corner | `make sta-top` |
 | Top-level tests on the netlists of `make synth` (13 units of commit b40d560, ingress and egress of commit c9394fa) in six builds (the nine default units; jitter buffer; both weight stores; CSR; transmit scheduler with UL capture; both section tables), the other units as RTL of commit 7c9d6f2 | one top-level test passes | `dl_basic` and `ul_basic` pass in every build, and every unit netlist ran in one of them | `make gate` (`gate-test`, with `GATE_UNITS` but for the default build) |
@@ -111,8 +115,7 @@ the Debian packages it needs and runs the test command.
 target with its figure and verdict. The MAC model spaces frames as a 25GbE line does, with 24 bytes of
 preamble, FCS and gap per frame, in both directions. The burst bound counts frame bytes at the MAC TX
 port, as the shaper does. Per-unit coverage, the cover points and every mutant row's outcome are in
-the test plan. The commit of each synthesis figure is in "Synthesis and timing", and the gate-level
-runs are described in "Gate-level simulation".
+the test plan, and the gate-level runs are described in "Gate-level simulation".
 
 ## Layout
 
@@ -157,42 +160,18 @@ that `make sta-top` shows met by their drivers ("Known issues").
 
 ## Known issues
 
-- The 30-minute aim for CI on 8 cores is missed by half a minute. `.ci/run` took 30.5 minutes on
-  8 cores on commit 2393c0b. The command has changed since and was timed whole only on a busy
-  machine (61 minutes on 8 cores beside three layout runs, `make sta-top` and gate-level builds on
-  commit c9394fa, 192 minutes of processor time), and on 2 cores it needs well over an hour,
-  because it takes at least half of its processor time (test plan, "CI run time").
+- CI is not shown to meet its 30-minute aim on 8 cores. The latest whole run of `.ci/run`
+  (`make ci`), on commit c9394fa, took 61 minutes on 8 cores shared with layout runs, and on 2 cores
+  the command needs well over an hour (test plan, "CI run time").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
   The profile in the test plan ("CI run time") finds the time in the design and its assertions.
-- The section tables register every path between their glue and their lanes since commit c07a2b9.
-  A placement trial of the DL glue run with the DL lane's abstract views, outside `make pnr`, then
-  missed setup by 213.6 ps before clock-tree synthesis and repair, down from 1,098 ps, on a path
-  inside the arrival checks (the push decision into the record count of a lane). The arrival checks
-  now count from the registered push and take, read the full test from registered flags and
-  register their window compares a stage ahead of the decision, so the push decision ends at flops.
-  The trial has not been repeated on that RTL. The DL glue run then missed setup elsewhere (below).
-- The UL section table glue run (first attempt, commit 5a15c3e) missed setup by 647 ps at
-  `o_list_sect` in the timing repair of global routing, with 109 failing endpoints, and was stopped
-  there. The list memory of a UL lane drives the lane's list output in the cycle it is read, and
-  the glue's list mux takes it to the port in the same cycle. The table now registers the entry
-  beside each lane (the list latency is 3 cycles), and the run has not been repeated.
-- The UL capture glue run stopped in clock-tree synthesis on its first attempt. Its second
-  attempt, with 6 µm halos, was routed globally with no overflow but missed setup by 356.9 ps after
-  clock-tree synthesis at the capture buffer's read-data register, which takes the read mux of 112
-  RAM macros in one cycle (see "Layout", "Misses"). The word is now registered beside its bank
-  and the bank mux drives the output port, and the run has not been repeated.
-- The DL section table glue run (first attempt, commit 5a15c3e) missed setup by 510.8 ps in global
-  routing at the list request and hold inputs of its lanes, which fan out from the ports across the
-  lane grid in one cycle. Every lane now has its own count request and hold registers, and the
-  run has not been repeated.
-- `make synth` (13 runs on commit b40d560, the ingress and egress on commit c9394fa) fails hold at
-  the fast corner by 6.6 ps in the ingress (62 endpoints, `i_tb` into the side FIFO) and the
-  play-out (274 endpoints, `i_bf_y` into its FIFO).
-  Both are input ports that write a register file directly, and the 30 ps minimum input delay of the
-  port reaches the macro at 43.4 ps against its 50 ps hold. In the design flops of other units drive
-  them, and with those drivers `make sta-top` finds 23.7 ps (ingress) and 9.8 ps (play-out) of hold
-  at the fast corner, so the miss belongs to the unit run's port budget alone.
+- The glue runs of both section tables and of the UL capture have not been laid out on their
+  current RTL, which registers the lane inputs, the UL list entry and the capture buffer word beside
+  each lane or bank. Their last runs missed setup on those paths ("Layout", "Misses").
+- `make synth` misses hold at the fast corner by 6.6 ps at two unit inputs that write a register
+  file directly (`i_tb` of the ingress, `i_bf_y` of the play-out). With their real drivers
+  `make sta-top` meets hold at both ("Synthesis and timing", "Results").
 - The functional testbench clocks the core at 1,628 ps, because its time unit is 1 ps. The ratio of
   the two clocks is then 0.02% off, which the line-rate and deadline figures of the tests carry.
 - The egress layout of commit c9394fa fails the supply check of the layout: fourteen VSS rail segments
@@ -200,23 +179,21 @@ that `make sta-top` shows met by their drivers ("Known issues").
   on them ("Layout", section "At the core period"). Routing had no violation, and timing after layout
   was not reported. This is the first attempt on that commit.
 - The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
-  whole netlist did not build here. Verilator's hierarchical build passed 8.7 GB in its first step,
-  and a flat build stopped in module inlining at 9.9 GB ("Gate-level simulation").
+  whole netlist has not been built. Every Verilator run of the whole netlist reads all of it and
+  needs about 9 GB ("Gate-level simulation").
 - At the reduced layout sizes the top level runs only `dl_basic`, `ul_basic` and `dl_carrier1`, and
   the register check `regs_reduced` runs the CSR block. The other top-level tests and the unit
   testbenches are not run at those sizes.
-- In the reduced build a stream is carrier × 2 + layer, where the register map numbers it
-  carrier × 4 + layer, so the per-stream counters of carrier 1 read at the places of layers 2 and 3
-  of carrier 0. The testbench and C model follow the build. No full-size register moves.
-- The rebuilt `ul_late_long_section` writes its 14-symbol section whole before the step, so no
+- In the reduced build the per-stream counters of carrier 1 sit at the places of layers 2 and 3 of
+  carrier 0, and the testbench and C model follow the build ("Layout", "Reduced sizes").
+- `ul_late_long_section` writes its 14-symbol section whole before the step, so no
   test has a section whose writes are still running when a step passes its first symbol. The
   tests `ul_late_after_strobe`, `ul_late_step_past` and the first round of
   `ul_section_after_capture` send their target 6 cycles before N, and the counter cannot tell a
   rejection on arrival from one at T, so the T that they read from `o_irq` may not be the
   target's.
-- The map lookup path of the section tables has the shape that the list path had: a lane's map RAM
-  and its entry mux cross the lane grid to the lookup result register in one cycle. No glue run has
-  timed it yet.
+- The map lookup path of the section tables has no register between a lane's map RAM and the lookup
+  result register, so it crosses the lane grid in one cycle. No glue run has timed it.
 - No test makes a UL section meet a capture whose configuration it does not fit, because the
   interface specification allows no sequence at the ports that does. The C model's drop of such a
   section (`TX_DROP_GRANT`) is checked by the model self-check alone, and the RTL rule by its
@@ -232,8 +209,8 @@ that `make sta-top` shows met by their drivers ("Known issues").
   interface specification states no bound. The testbench restarts its burst check at such a write.
 - Back-to-back uplink frames of 13 beats (104 bytes) or fewer cannot fill the port when the MAC takes
   them with no gap, because a frame is released only after the MAC has taken the first beat of the
-  frame in front. 60-byte frames reach about 76% of the port. Frames of 4 PRBs or more at 9 bits
-  fill it.
+  frame in front. 60-byte frames fill less of the port, and frames of 4 PRBs or more at 9 bits fill
+  it.
 - Each of the four chains of the beamformer and combiner keeps its own copy of the sample skew
   registers, 768 flops per unit where one shared line would need 192, so that a chain is a part with
   no flop of the glue in front of it.
