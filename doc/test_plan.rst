@@ -973,9 +973,8 @@ far less. Both depend on the machine, so they are printed and not checked.
 Reduced layout sizes
 --------------------
 
-The CSR block, the jitter buffer and both weight stores are laid out at the reduced sizes of
-``GFH_LAYOUT_REDUCED`` (2 layers, 24 PRBs, 512 beams, 12-bit counters), so their netlists must pass a
-top-level test at those sizes. ``make test`` builds the top level a second time with the define,
+The units that layout takes at the reduced sizes ("Layout", "Reduced sizes") must pass a top-level
+test at those sizes. ``make test`` builds the top level a second time with ``GFH_LAYOUT_REDUCED``,
 under ``top_reduced/`` in the build folder and at ``-O1`` to keep the build short. The C model takes
 the same sizes and the reset layer count from the define, and the testbench takes them from
 ``gfh_pkg``. The register check ``regs_reduced`` also runs at these sizes.
@@ -1226,23 +1225,6 @@ The 33 exclusions remove 36 points, each with its reason in ``dv/coverage_waiver
 - 2 arms that the design cannot reach (lock lost while play-out waits, and the capture PRB counter
   at its top value).
 
-The range reject of the section table was excluded as well until ``dl_range_race`` reached it. In
-the first run of the test command, on commit 7ee049e, 158 of the 161 cover points were hit and 3 were excluded (``c_count_dl_rej_range`` and
-``c_count_ul_rej_range``, then thought unreachable, and ``c_tx_queue_full``). That run took 20.7
-minutes, 8.0 to build and 12.6 to run, and its simulations used 21 minutes of CPU time.
-
-A later run of 75 tests with ``JOBS=3``, after the range race tests and the line spacing of the MAC
-model came in, failed. ``cov_cplane_queue_full`` no longer filled the C-plane record queues with
-frames spaced as on a 25GbE line, so ``c_dl_cplane_queue_full``, ``c_ul_cplane_queue_full``,
-``c_count_cplane_drop`` and ``c_count_ul_cplane_drop`` were not hit. That test now sends its frames
-back to back and fails when no section is dropped.
-
-The run of ``.ci/run`` on commit 2393c0b, with 92 runs, gave 99.8% of lines (3,534 of 3,541) and
-99.6% of branches (1,365 of 1,371) after the same exclusions. In both runs every cover point but the
-excluded one was hit. ``c_tx_queue_full`` stays excluded with
-its reason in ``dv/coverage_waivers.txt``. The earlier run on commit aa53b6e gave 99.3% of lines,
-because the constant functions of ``gfh_cmac`` were not yet excluded.
-
 Formal proofs
 -------------
 
@@ -1321,9 +1303,8 @@ clock crossing are outside the proof, and the testbench burst check covers the M
 
 The ``settings`` task lets the rate and bucket change at any cycle, within the register checks.
 It proves that a packet is granted only when the tokens less the bytes in flight that the decision
-saw were not negative. A bounded search of this task once found a ``SHAPER_BUCKET`` write that left
-the tokens below the bytes in flight, after which a negative ``avail`` compared unsigned granted a
-packet of 916 beats. The compare is signed now, and the task is a full proof.
+saw were not negative. The grant compares the available tokens signed, because a ``SHAPER_BUCKET``
+write can leave them below the bytes in flight.
 
 The sequence proof follows one stream. A frame that completes at the MAC TX port without the error
 flag carries, in the ID byte of its beat 2, one more than the last completed frame of its stream,
@@ -1356,9 +1337,10 @@ usually recompiles only the one or two C++ files that change. The unchanged test
 side, because a unit build keeps few cores busy. Row ids given after ``--`` run only those rows and
 their tests.
 
-The first run killed 22 rows. The tests below were added for five of the survivors, and M30 is
-proved equivalent with eqy. M19 (padding past the end of a frame) and M21 (a compare that differs only
-at an air time no symbol has) are waived, with their reasons in the table.
+The outcomes below are from ``make mutants`` in the run of ``.ci/run`` on commit c9394fa: 27 killed,
+M30 proved equivalent with eqy, and M19 (padding past the end of a frame) and M21 (a compare that
+differs only at an air time no symbol has) waived with their reasons. The tests in the table below
+catch five rows that the earlier tests missed.
 
 .. list-table::
    :header-rows: 1
@@ -1382,18 +1364,9 @@ at an air time no symbol has) are waived, with their reasons in the table.
      - A 1,000 Mb/s shaper holds two of the three packets of a 120-PRB section when a 20 us backward
        step comes. ``STEP_DISCARD`` counts exactly the packets that never leave.
 
-The table below gives every row's outcome in the last ``make mutants``, run with ``JOBS=8`` on a clean
-clone: 27 killed, M30 proved equivalent and M19 and M21 waived, so the target passed. M14 is killed by
-``ul_step_discard``, which fails no more on the unchanged RTL since the ``a_slack`` check of
-``gfh_tx_sched`` skips the cycle of a time step. The run took 36 minutes on an 8-core machine shared
-with other work. The C++ of most rows came from ccache, but a fault that adds, drops or reorders a
-variable of the design changes the header that every generated file includes, and 7 rows (M02, M05,
-M14, M18, M22, M23 and M24) built their testbench in full with one job each, which took up to 23
-minutes. Rows now build with two jobs each. A later run with ``JOBS=3``, with the unchanged
-testbenches built side by side, gave the same outcomes in 33.7 minutes and 70.7 minutes of CPU time.
-Its rows took 12 s to 88 s to build from the cache, and 7 rows took 3 to 11 minutes to build in
-full. The mutant builds now compile at ``-O1``, about three times faster than ``-O2``, and a run
-with ``JOBS=3`` gave the same outcomes in 28.5 minutes and 44.6 minutes of CPU time.
+The table below gives every row's outcome in that run, so the target passed. The ``a_slack`` check
+of ``gfh_tx_sched`` skips the cycle of a time step, so ``ul_step_discard`` passes on the unchanged
+RTL and kills M14. The run times of the mutants are in "CI run time".
 
 .. list-table::
    :header-rows: 1
@@ -1600,14 +1573,14 @@ means that no top-level test checks the item, and the last column then says what
    * - DL beamformer: 16 complex MACs, 1,024 beams per carrier, shadow-banked weights
      - ``dl_basic``, ``dl_two_carriers``, ``dl_beam_partial``, ``dl_beam_after_reset``,
        ``dl_beam_uncommitted``
-     - ``make test``, unit ``bf``. ``make synth`` misses setup by 49.3 ps
+     - ``make test``, unit ``bf``
    * - Play-out scheduler: inside the play-out window, no stall inside a symbol
      - PHY model deadline check and radio TX gap assertion in every test, ``dl_phy_backpressure``,
        ``cov_underrun``, ``dl_step_forward``, ``dl_step_backward``
      - ``make test``
    * - UL combiner: 8 antennas to 4 layers per carrier, own weights
      - ``ul_basic``, ``ul_two_carriers``, ``ul_commit_race``, ``cov_ul_commit_pending``
-     - ``make test``, unit ``comb``. ``make synth`` misses setup by 24.4 ps
+     - ``make test``, unit ``comb``
    * - UL capture and compressor: 2-symbol buffer, per-PRB exponent search
      - ``ul_basic``, ``ul_two_carriers``, ``ul_width_change``, ``ul_jumbo``, ``ul_frame_wrap``,
        ``car_widths``, ``car_widths_16``, ``ul_step_first_beat``, ``ul_unfit_drop``,
@@ -1719,28 +1692,18 @@ means that no top-level test checks the item, and the last column then says what
        ``csr_access_bound``, ``full_load``
      - ``make test``
 
-For this table we ran ``full_load`` (seed 46), ``csr_access_bound`` and ``make numerics`` again on
-commit 5ef33b0. ``full_load`` passed with the figures above (0 drops, 0 underruns, worst UL
-completion 2.54 us, burst peak 6,160 bytes) at 14,865 core cycles per second of processor time on a
-loaded machine. ``csr_access_bound`` passed with a longest access of 30 cycles, and ``make numerics``
+For this table the run of ``.ci/run`` on a clean clone of commit c9394fa measured ``full_load``
+(seed 46), ``csr_access_bound`` and the numerical target again, all in ``make test``. ``full_load``
+passed with the figures above (0 drops, 0 underruns, worst UL completion 2.54 us, burst peak 6,160
+bytes). ``csr_access_bound`` passed with a longest access of 30 cycles, and the numerical target
 gave the figures above. The other figures are taken from the runs named in the sections above and
 were not repeated. Note that a 25GbE line carries at most 6,250 bytes in 2 us, so the 2 us burst
 figure of ``full_load`` cannot reach its bound of 23,000 bytes. The burst check over all intervals and
 ``ul_shaper`` (1,000 Mb/s, 1,600-byte bucket) are the runs that could miss it.
 
-The release rules that lie outside the tests are not all met:
-
-- ``make synth`` on commit 8130402, at the 1,627.604 ps period with both corners, meets setup in
-  every unit but fails hold at the fast corner by 6.6 ps in the ingress and play-out runs, and
-  ``make sta-top`` has not finished at that period (see the synthesis note).
-- ``make pnr`` passes on the current RTL for every unit but the jitter buffer and both weight
-  stores, which have not been laid out, and the glue runs of both section tables and the UL
-  capture. The UL section table glue misses setup at its list outputs, and the top level is not
-  laid out (see the layout note).
-- ``make gate`` has passed ``dl_basic`` and ``ul_basic`` with twelve unit netlists of commit
-  8130402, and with the jitter buffer and weight store netlists of commit 156cc9e, which have the
-  same cells. The X check has passed on commit e09af04 and has not run on commit 8130402 (see the
-  gate-level note).
+The release rules outside the tests (``make synth``, ``make sta-top``, ``make pnr`` and
+``make gate``) are tracked in the README, section "Release status", and their runs are in the
+synthesis, layout and gate-level notes.
 
 CI run time
 -----------
@@ -1760,6 +1723,11 @@ file that their fault leaves unchanged.
      - Cores
      - Wall time
      - CPU time
+   * - ``.ci/run`` (``make ci``) on a clean clone of commit c9394fa, empty ``HOME``, 137 passing
+       runs in ``make test``
+     - 8 (``JOBS=8``), beside three layout runs, ``make sta-top`` and gate-level builds
+     - 61 min
+     - 192 min
    * - ``.ci/run`` (``make ci``) on a clean clone of commit 09a1bac, empty ``HOME``, 114 passing
        runs in ``make test`` and no known issue
      - 4 (``JOBS=4``), beside two layout runs (6 cores), gate-level and layout-check builds and
@@ -1797,10 +1765,10 @@ file that their fault leaves unchanged.
      - 19.7 min
      - 37.2 min
 
-The first run is the latest of the whole command, and all six targets passed. The first three ran
-on a busy machine, so their wall times say little about an idle one. The fourth is the latest run of
-8 idle cores, before the changes below. The CPU times are those of ``.ci/run`` and everything it
-started. The command has not been timed on 2 cores.
+The c9394fa run is the latest of the whole command, and all six targets passed in it. The first four
+ran on a busy machine, so their wall times say little about an idle one. The 2393c0b run is the
+latest on 8 idle cores, before the changes below. The CPU times are those of ``.ci/run`` and
+everything it started. The command has not been timed on 2 cores.
 
 Nearly all of the 2393c0b run's processor time went to simulation and to C++ compiles:
 
@@ -1886,6 +1854,17 @@ only runs side by side are compared.
      - 60 s and 97 s
      -
      - ``make test``, ``make coverage``
+
+Three earlier runs of ``make mutants`` alone, whose commits this note does not give, had the
+outcomes of "Mutants":
+
+- With ``JOBS=8`` on a clean clone, on an 8-core machine shared with other work, in 36 minutes.
+  Seven rows (M02, M05, M14, M18, M22, M23 and M24) built their testbench in full with one job
+  each, which took up to 23 minutes. Rows have built with two jobs each since then.
+- With ``JOBS=3`` and the unchanged testbenches built side by side, in 33.7 minutes and 70.7 minutes
+  of CPU time. Rows took 12 s to 88 s to build from the cache, and seven rows 3 to 11 minutes in
+  full.
+- With ``JOBS=3`` and the mutant builds at ``-O1``, in 28.5 minutes and 44.6 minutes of CPU time.
 
 A mutant row whose fault leaves the design's main header alone costs about 25 s of Verilator time
 and a few recompiled files. A row that changes the header (M14, M18 and M23) misses the cache in
