@@ -2,8 +2,10 @@ Design review
 =============
 
 The architecture plan was reviewed twice against the requirements, by reading, before the RTL was
-written. Each finding below was shown with a failing case on the plan as it then stood. The table gives
-the case, its severity, the change made, and the test or run that would have failed without the change.
+written, and the landed RTL and testbench were reviewed later against the specification. Each
+finding of the plan reviews was shown with a failing case on the plan as it then stood. The tables
+give the case, its severity, the change made, and the test or run that would have failed without the
+change.
 Test names are top-level tests (``make test``) unless a make target is named.
 
 First review
@@ -160,9 +162,9 @@ shows that the behaviour holds.
      - medium
      - No stage falls short. Measured per-frame budgets are in the unit notes.
      - ``dl_small_frames``, ``ul_small_frames``
-   * - The reference model had no configuration check, so ``csr_reject`` took its expected reasons
-       from the register rules by hand. With the model's check, staged Ethernet word writes were seen
-       to take 5 access cycles where the register map gives 3.
+   * - The reference model had no configuration check, so the expected reasons of ``csr_reject``
+       were written out from the register rules. With the model's check, staged Ethernet word
+       writes were seen to take 5 access cycles where the register map gives 3.
      - medium
      - The model checks every configuration write. Plain staged words are written in the access's
        last cycle and end in 3 cycles.
@@ -307,9 +309,7 @@ shows that the behaviour holds.
        the play-out's RAM macros sat against the edge that carries its pins, so layouts stopped in
        clock-tree synthesis and in global routing.
      - medium
-     - Glue runs take small clock-tree clusters, and RAM macros a 6 µm halo. The combiner glue then
-       passed clock-tree synthesis and the egress passed every check. The beamformer glue and the
-       play-out still fail and are listed.
+     - Glue runs take small clock-tree clusters, and RAM macros a 6 µm halo.
      - ``make pnr``
    * - A ``SHAPER_BUCKET`` written below a frame that already waited (jumbo frames queued before an
        ``ETH_MTU`` change to 1,500 bytes) left that frame without tokens at the head of the deadline
@@ -429,7 +429,7 @@ shows that the behaviour holds.
      - medium
      - The beat counters hold until the stream is synced, and only captured beats reach the
        combiner.
-     - ``ul_reset_mid_rx``, ``probe_reset_mix`` (seeds 4120 to 10120 by hand)
+     - ``ul_reset_mid_rx``, ``probe_reset_mix`` with seeds 4120 to 10120, outside ``tests.list``
    * - The reduced layout build reset both carriers to 4 layers, above its two, so every
        configuration write of that build failed with reason RANGE.
      - medium

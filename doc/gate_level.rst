@@ -51,8 +51,8 @@ one before commit c9394fa.
 Each build ran with ``JOBS=2``, one at a time, beside layout runs, ``make sta-top`` and test
 builds. A build was started only when its own need plus 3 GB was free, and free memory stayed above
 1.5 GB during every build (1.9 GB at the lowest, in the default build). The section table build was
-stopped once by hand to leave the memory to the jitter buffer build first, and was started again
-with its finished blocks kept.
+stopped once to leave the memory to the jitter buffer build, and restarted with its finished blocks
+kept.
 
 .. list-table::
    :header-rows: 1
@@ -186,11 +186,11 @@ Test times are processor time. Build times are wall time of the block builds on 
 machine shared with layout runs and other builds, and peak memory is that of the largest single
 process of the block builds. The first Verilator call, which reads the design and writes the
 makefiles, comes on top of these figures, and for the default build it took 2 min 52 s and 3.9 GB.
-The section table build was stopped by hand after its first 6 minutes and finished in a second
-attempt, so its time is the sum of both. Its peak is a lower bound, read from the process list for
-the section table block before the stop. In ``ul_basic`` the transmit scheduler and egress sent 6
-frames to the MAC model. The jitter buffer build needed 7.5 GB in one process, far more than the
-other blocks, so it should not run beside another large build. Both tests write random weights and commit them before
+The section table build was stopped after its first 6 minutes and finished in a second attempt, so
+its time is the sum of both. Its peak is a lower bound, read from the process list for the section
+table block before the stop. In ``ul_basic`` the transmit scheduler and egress sent 6 frames to the
+MAC model. The jitter buffer build needed 7.5 GB in one process, far more than the other blocks, so
+it should not run beside another large build. Both tests write random weights and commit them before
 the first slot, so the weight store netlists took APB writes, a commit and the reads of the
 beamformer and combiner. No fault was found in any of these builds.
 
@@ -199,7 +199,7 @@ Whole netlist in Verilator
 
 We tried the whole netlist once in the same hierarchical build, on the netlists of commit 55fd50c:
 the glue netlist of ``gfh_top`` with all 15 unit netlists as blocks under the top-level testbench
-(``GATE_WHOLE=1``). It did not get past its first step here. Verilator passes every source file to
+(``GATE_WHOLE=1``). It did not get past its first step. Verilator passes every source file to
 every block's run, so each run reads the whole netlist of 1,007,783 cells and the cell models before
 it drops the modules that it does not need. The first call, which only reads the design and writes
 the makefiles, grew to 8.7 GB within 2 minutes and was stopped when free memory fell under 4 GB
@@ -274,8 +274,8 @@ on the netlists of commit e09af04 at the former 1,628 ps period, and of commits 
 Not run
 -------
 
-- The whole netlist in Verilator (above). Icarus runs it at about one core cycle per second (282 core
-  cycles in 4 min 51 s from X), so a top-level test there would take more than a day.
+- The whole netlist in Verilator (above). Icarus runs the whole netlist at about two core cycles per
+  second (``make gate``, ``gate-xcheck``), so a top-level test there would take many hours.
 - No build had all 15 unit netlists under the testbench at once. Every unit netlist ran in one of
   six builds, with at most nine in one build.
 - Only ``dl_basic`` and ``ul_basic`` ran at gate level, each on one seed.

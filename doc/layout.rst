@@ -2,9 +2,10 @@ Layout
 ======
 
 We place and route every unit of the synthesis runs on its own with the stock OpenROAD flow
-scripts for ASAP7, from the RTL to a routed and filled block. The whole design is about 1,040,000
-cells, far past what the flow routes in a working day, so the top level is not laid out. The paths
-between units are timed by ``make sta-top`` on the synthesized netlists (see the synthesis note).
+scripts for ASAP7, from the RTL to a routed and filled block. The whole design is 1,021,870 cells
+in ``make synth``, far past what the flow routes in a working day, so the top level is not laid out.
+The paths between units are timed by ``make sta-top`` on the synthesized netlists (see the
+synthesis note).
 ``make pnr`` runs outside CI and needs ``FLOW_HOME`` to point to the flow directory.
 
 Flow
@@ -15,8 +16,8 @@ Flow
 run is a whole unit of ``SYNTH_UNITS``, or, for the five units laid out in parts, one part or the
 glue run of the rest of the unit (see "Reduced sizes").
 At most two layouts run at once on the machine, each on ``PNR_CORES`` cores (two by default). A
-unit waits for one of the two lock files ``/tmp/gfh_pnr_slot1`` and ``/tmp/gfh_pnr_slot2``, so that
-other layout runs on the same machine share the limit.
+unit waits for a free lock file of ``PNR_SLOTS``, so that other layout runs on the same machine
+share the limit.
 
 - Units of up to 40,000 cells are laid out at full size.
 - Four units past 40,000 cells are laid out at the reduced sizes of the package, which
@@ -67,10 +68,9 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
    * - ``CORE_UTILIZATION``
      - 40 %, 20 % in the DL section lane, 30 % in the UL section lane
      - room for buffers, hold cells and routing of the wide datapaths. A section lane holds 20 (DL)
-       or 34 (UL) register-file macros, which with their halos take more than a core at 40 %, and
-       the macro placer stopped (MPL-0065, commit 156cc9e). The UL lane at 20 % would need a core
-       of 52,000 µm², whose detailed routing would take more memory than the build machine keeps
-       free, so it takes 30 % with smaller halos.
+       or 34 (UL) register-file macros, which with their halos need more than a core at 40 %
+       ("Misses"). The UL lane at 20 % would take more memory in detailed routing than the build
+       machine keeps free, so it takes 30 % with smaller halos.
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - density follows the size of each unit
@@ -80,8 +80,7 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
        estimate
    * - ``HOLD_SLACK_MARGIN``
      - 25 ps
-     - detailed routing took 15.5 ps of hold slack at the RAM macros of the ingress in its first
-       run, where a 10 ps margin left it 5.6 ps short
+     - detailed routing takes hold slack at RAM macros whose clock pins end long tree nets
    * - ``TNS_END_PERCENT``
      - 100
      - every failing endpoint is repaired, not only the worst
@@ -91,21 +90,20 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
    * - ``MACRO_PLACE_HALO``
      - 6 µm around RAM macros, 3 µm in the UL section lane, 2 µm around the parts of a glue run
      - the macro placer puts RAM macros against the core edge, and with 2 µm the channel between a
-       macro and the pins of that edge overflowed in global routing (the play-out, commit 509e1d6,
-       33 edges within 8 µm of the left die edge). With 6 µm the play-out routes (commit 156cc9e).
+       macro and the pins of that edge overflows in global routing ("Misses"). The parts of a glue
+       run keep 2 µm, because their channels carry only the glue.
    * - ``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y`` of the UL section lane
      - 3 µm, the macro halo of the lane (2 µm elsewhere, the platform's)
-     - with rows 2 µm from each macro, two macro columns set halo to halo left a column of rows
-       1.9 µm wide that no VSS stripe reached (commit 0171113)
+     - with rows 2 µm from each macro, two macro columns set halo to halo leave a column of rows
+       1.9 µm wide that no VSS stripe reaches ("Misses")
    * - ``CTS_CLUSTER_DIAMETER``, ``CTS_CLUSTER_SIZE`` of glue runs
      - 20 µm, 10 sinks
-     - the flops of a glue run sit in the channels between parts. With the default clusters, one
-       leaf buffer of an earlier glue run drove flops spread across those channels and
-       clocked them about 245 ps late, more than hold repair could make up.
+     - the few flops of a glue run sit in the channels between its parts. Small clusters give each
+       group of flops a leaf buffer of its own, so that no leaf net spans the channels.
    * - ``DETAIL_PLACEMENT_ARGS`` of glue runs
      - ``-max_displacement {1000 200}``, twice the default reach
-     - repair put a buffer over a part that abuts the core edge, more than 25 µm from the nearest
-       free row, and detailed placement stopped (an earlier beamformer glue run)
+     - repair can put a buffer over a part that abuts the core edge, more than 25 µm from the
+       nearest free row, where the default reach of detailed placement ends
    * - ``CTS_ARGS`` of the ingress
      - the flow's arguments with ``-no_insertion_delay``, clusters of at most 10 sinks and 50 µm
      - the flow builds RAM macros a clock tree of their own and clusters no macro clock pins when
@@ -115,14 +113,8 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
        are limited by size and diameter instead, and each macro takes a leaf buffer.
    * - ``SLEW_MARGIN``
      - 20 % in the ingress, 40 % in the beamformer and combiner glue runs, none elsewhere
-     - routing left six pins of the ingress past their slew limit by up to 13.1 ps (the RAM
-       macros allow 227 ps, the cells 320 ps). In the first layout of the two glue runs (commit
-       758dfac, grid settings of commit 7018fe1), the buffers of the operand nets from the ports
-       to the chains were sized for the slew of the placement estimate, and after routing these
-       nets crossed the channels at up to 430 ps against the limit of 320 ps (18 pins of the
-       beamformer glue and 10 of the combiner glue).
-       Setup, hold, routing and the chain supplies passed. With the 40 % margin (commit 05b65b8)
-       both glue runs pass.
+     - routing adds slew to long nets that the placement estimate misses. These are the operand nets
+       from the ports to the chains in glue runs, and six pins of the ingress ("Misses").
    * - power grid
      - the platform's (M1 and M2 rails, M5 and M6 stripes, supply pins on M6, RAM macros connected
        from M4 to M5), with M7 stripes added in glue runs
@@ -143,15 +135,9 @@ ideal driver at the port, and the flow buffers them like any other high-fanout n
 writes the four slacks of every clock, every crossing group and the paths from every reset port to
 ``pnr_timing.txt``.
 
-Port delays are counted from the clock pin of one flop of the run (``-reference_pin``), the first
-flop of the domain that the constraint file finds. At the top level every unit hangs on one balanced
-clock tree, so the flops that drive a unit's inputs and take its outputs see the clock as late as
-the unit's own flops. While the clock is ideal this adds nothing, and once the unit's tree is built
-it moves the ports' edges by the tree's insertion delay at that flop. With the ideal edge at the
-ports, the play-out failed hold on 2,848 input paths by up to 276 ps once its tree was built (commit
-09a71ec), and input paths passed setup by the whole insertion delay. A flop that takes the clock
-later than the reference flop has that skew less hold margin on its input paths, as it would have at
-the top level against a flop of another unit.
+Port delays are counted from the clock pin of one flop of the run, as the synthesis note gives
+("Constraints"). Once the tree is built, a flop that takes the clock later than that flop has less
+hold margin on its input paths by the skew, as it would at the top level.
 
 Reduced sizes
 -------------
@@ -198,66 +184,41 @@ generate loops and derived widths follow the smaller sizes.
   ``make test`` runs three top-level tests at these sizes ("Top-level test plan", section "Reduced
   layout sizes"). The unit testbenches are not run at them.
 
-The cells below are from the flow's synthesis step alone, the mapped count with macros and before
-the fan-out buffers, as in the synthesis note. The full-size column is that note's.
+The cells below are from the synthesis step of ``make pnr`` at the reduced sizes, the mapped count
+with macros and before the fan-out buffers. They name no commit, and the cells of the reduced runs
+after layout are in "Results". The full-size counts are in the synthesis note.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells, full size
      - Cells, reduced
      - Macros, reduced
    * - ``gfh_csr``
-     - 53,243
      - 33,745
      - 0
    * - ``gfh_weight_store``
-     - 56,395
      - 32,891
      - 8
    * - ``gfh_weight_store_ul``
-     - 58,825
      - 30,646
      - 8
-   * - ``gfh_ul_capture``
-     - 106,673
-     - 50,209
-     - 8
    * - ``gfh_dl_jb``
-     - 155,162
      - 35,312
      - 8
-   * - ``gfh_sect_table``
-     - 122,763
-     - 55,954
-     - 76
-   * - ``gfh_sect_table_dl``
-     - 106,825
-     - 48,232
-     - 20
-   * - ``gfh_dl_beamformer``
-     - 127,328
-     - 63,024
-     - 0
-   * - ``gfh_ul_combiner``
-     - 131,591
-     - 65,667
-     - 0
 
-Five units stay above 40,000 cells at the reduced sizes. The UL capture keeps one compressor per
-layer, the section tables keep per-lane logic that does not shrink with the PRB count, and the
-beamformer and combiner keep eight multiply-accumulate cells each. One layer per carrier would halve
-them again, but it leaves the layer field without a bit, and the stream numbering and the lane index
-would then disagree. A layout of 60,000 cells needs about 18 GB and several hours, more than the
-build machine can give beside the other layouts.
+The other five units past 40,000 cells stay above it at the reduced sizes. The UL capture keeps one
+compressor per layer, the section tables keep per-lane logic that does not shrink with the PRB
+count, and the beamformer and combiner keep eight multiply-accumulate cells each. One layer per
+carrier would halve them again, but it leaves the layer field without a bit, and the stream
+numbering and the lane index would then disagree.
 
 Units laid out in parts
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-We lay out these five units unit by unit instead, at full size, in runs of at most about 35,000
-cells, the size at which a layout routes in about an hour. A part is a module of the unit's own RTL
-laid out on its own. The glue run of the unit lays out the rest of it with the parts as black boxes.
+We lay out these five units in parts instead, at full size, in runs well below 40,000 cells. A
+part is a module of the unit's own RTL laid out on its own. The glue run of the unit lays out the
+rest of it with the parts as black boxes.
 
 - A part run ends with the flow's abstract views of its layout, a LEF and one timing model per
   corner. The glue run places the parts as macros and times the paths through them with those
@@ -269,7 +230,7 @@ laid out on its own. The glue run of the unit lays out the rest of it with the p
 - ``GFH_PARTS_<glue run>`` in ``syn/config.mk`` lists the parts of each glue run. ``make pnr`` lays
   out the parts ahead of their glue runs, in place of the five whole units.
 - Every part and glue run fits at full size, so none of them takes the reduced sizes, and the five
-  units have left ``GFH_REDUCED_UNITS``. Their reduced counts above are kept for comparison.
+  units are not in ``GFH_REDUCED_UNITS``.
 - The UL capture keeps its capture buffer in the glue run, which still fits. Its 112 RAM macros
   then stay on the power grid of an ordinary unit.
 - The constraint file is the same. A part constrains its own ports like any unit, and in the glue
@@ -369,71 +330,9 @@ For the parts and glue runs, the following was run.
   its lanes, on unbuffered nets that fanned out to all eight lanes, and the other four met setup and
   hold. Each UL lane has had list request registers of its own since commit 92df76b, and this
   timing was not repeated.
-- The power grid of parts and glue runs was tried on a small design outside the repository, with
-  the flow commands that ``make pnr`` runs, the settings of ``syn/config.mk`` and the grid above,
-  on two cores. A part of 947 cells with one ``fakeregfile_32x46`` macro was laid out and its
-  abstract views written, and a glue run placed two instances of it beside another register-file
-  macro. Both were routed and checked with ``syn/pnr_check.tcl``, and the table below gives the
-  figures of that check. The part run also shows the check passing on the platform grid with a RAM
-  macro, the grid of a whole unit.
-- With the platform's grid in the glue run, the flow stops at its power grid step, because the macro
-  grid of the parts finds nothing to connect on M4 and M5 (PDN-0233). ``make pnr`` lists such a run
-  as failed.
-- To see the check itself fail on open part supplies, we removed the 32 vias from the M7 stripes
-  onto the part pins in a copy of the final glue design. The check then lists the VDD and VSS pins
-  of both parts as open and their 16 M6 pin stripes as floating, 20 supply opens in all, and fails.
-- Of the runs of the block, both chain parts, the DL section lane and ``gfh_bfp_comp`` pass on the
-  platform grid, and the beamformer and combiner glue runs pass on ``syn/pdn_glue.tcl`` with every
-  supply pin of their four chains connected (see "Results").
-
-.. list-table::
-   :header-rows: 1
-
-   * - Trial run
-     - Power grid
-     - Cells
-     - Macros
-     - Router violations
-     - WNS WC
-     - Worst hold BC
-     - Supply opens
-     - Check
-   * - part
-     - platform
-     - 947
-     - 1
-     - 0
-     - 493.4
-     - 24.0
-     - 0
-     - PASS
-   * - glue
-     - ``syn/pdn_glue.tcl``
-     - 991
-     - 3
-     - 0
-     - 373.0
-     - 30.3
-     - 0
-     - PASS
-   * - glue, copy without the vias onto the parts
-     - ``syn/pdn_glue.tcl``
-     - 991
-     - 3
-     - 0
-     - 373.0
-     - 30.3
-     - 20
-     - FAIL
-   * - glue
-     - platform
-     - no layout
-     -
-     -
-     -
-     -
-     -
-     - flow stopped at the power grid
+- The grid of ``syn/pdn_glue.tcl`` connects every part supply pin in the beamformer and combiner
+  glue runs of ``make pnr`` ("Results"). Both chain parts, the DL section lane and ``gfh_bfp_comp``
+  pass on the platform grid.
 
 Results
 -------
@@ -902,9 +801,28 @@ Misses
 
 The ingress passes on commit e740ace, its third run, with the ``CTS_ARGS`` and ``SLEW_MARGIN`` of
 "Settings". Its earlier runs (commit 55fd50c) failed hold at the fast corner by 1.2 ps at the write
-enables of one register-file macro and had 6 max-slew violations, because the flow gave the RAM
-macros a clock tree of their own that reached one macro over a long net from near the root. With
-the cluster limits each macro clock pin hangs on a leaf buffer beside it.
+enables of one register-file macro and had 6 max-slew violations of up to 13.1 ps (the RAM macros
+allow 227 ps, the cells 320 ps), because the flow gave the RAM macros a clock tree of their own that
+reached one macro over a long net from near the root. With the cluster limits each macro clock pin
+hangs on a leaf buffer beside it. In its first run, with a hold margin of 10 ps, detailed routing
+took 15.5 ps of hold slack at the RAM macros and left it 5.6 ps short, so the margin is 25 ps.
+
+On commit 509e1d6 the play-out, with 2 µm macro halos, overflowed in global routing at 33 edges
+within 8 µm of the left die edge, in the channel between its RAM macros and the pins of that edge.
+With 6 µm halos it routes (commit 156cc9e). Its run on commit 09a71ec, with the ideal clock edge at
+the ports, failed hold on 2,848 input paths by up to 276 ps once its tree was built, and its input
+paths passed setup by the whole insertion delay. Port delays are now counted from a flop of the run.
+
+An earlier glue run with the default clock-tree clusters had one leaf buffer drive flops spread
+across the channels between its parts, and clocked them about 245 ps late, more than hold repair
+could make up. An earlier beamformer glue run stopped in detailed placement, because repair had put
+a buffer over a part that abuts the core edge, more than 25 µm from the nearest free row. In the
+first layout of the beamformer and combiner glue runs (commit 758dfac, grid settings of commit
+7018fe1), the buffers of the operand nets from the ports to the chains were sized for the slew of
+the placement estimate, and after routing these nets crossed the channels at up to 430 ps against
+the limit of 320 ps (18 pins of the beamformer glue and 10 of the combiner glue). Setup, hold,
+routing and the chain supplies passed. With the 40 % slew margin (commit 05b65b8) both glue runs
+pass.
 
 On commit 156cc9e both section lanes stopped in macro placement (MPL-0065), because their RAM
 macros with 6 µm halos needed more than the core, 16,100 µm² of 15,600 µm² in the DL lane and
@@ -982,8 +900,8 @@ What was run
 - ``make pnr`` on commit 2de838e for the jitter buffer and the weight store, two runs at a time on
   four cores each beside tests and builds, and for the time base on two cores. Neither store
   finished (see "At the core period"). The egress on commit 96463e3 and the UL section lane on
-  commit e1ffe83, which was stopped in detailed routing, ran with the flow commands of ``make pnr``, started by hand so that only one
-  detailed routing ran on the machine at a time. No run of the UL weight store has been made. The top level is not laid out. Gate-level simulation is
-  not part of ``make pnr``.
+  commit e1ffe83, which was stopped in detailed routing, ran with the flow commands of
+  ``make pnr``, one detailed routing at a time. No run of the UL weight store has been made. The
+  top level is not laid out. Gate-level simulation is not part of ``make pnr``.
 
-Earlier runs that explain a setting are cited by commit in "Settings" and "Misses".
+Earlier runs that explain a setting are described in "Misses".

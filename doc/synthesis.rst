@@ -530,10 +530,8 @@ The beamformer and combiner build each multiply of ``gfh_cmac`` from radix-4 Boo
 and a carry-save tree. Their worst paths are the stage-2 add of sum and carry into ``prod_r``, with
 the same start and end points as at the former period. Stage 1, from the operand registers through the
 partial products and the compressor tree to ``partial_sum_r`` and ``partial_carry_r``, is not among
-their three worst paths. We timed it with a report of its endpoints alone on the netlists of commit
-758dfac at the former 1,628 ps period, which have the same cells as those of commit 8130402, and have
-not repeated that report. Synthesis merges the equal sample registers of the four chains, so a stage-1
-path can start in one chain and end in another.
+the three worst paths of ``make synth``. Synthesis merges the equal sample registers of the four
+chains, so a stage-1 path can start in one chain and end in another.
 
 .. list-table::
    :header-rows: 1
@@ -547,22 +545,12 @@ path can start in one chain and end in another.
      - ``g_lane[0].u_chain.g_stage[1].u_cmac.partial_sum_r[1][2]``
      - ``g_lane[0].u_chain.g_stage[1].u_cmac.prod_r[1][30]``
      - 509.7
-     - ``make synth``, 8130402
-   * - ``gfh_dl_beamformer``
-     - ``g_lane[1].u_chain.g_stage[3].u_cmac.a_r[27]``
-     - ``g_lane[0].u_chain.g_stage[3].u_cmac.partial_carry_r[1][23]``
-     - 718.0
-     - endpoint report, 758dfac, 1,628 ps
+     - ``make synth``, b40d560
    * - ``gfh_ul_combiner``
      - ``g_layer[3].u_chain.g_stage[2].u_cmac.partial_sum_r[2][2]``
      - ``g_layer[3].u_chain.g_stage[2].u_cmac.prod_r[2][31]``
      - 607.9
-     - ``make synth``, 8130402
-   * - ``gfh_ul_combiner``
-     - ``g_layer[3].u_chain.g_stage[0].u_cmac.a_r[29]``
-     - ``g_layer[2].u_chain.g_stage[0].u_cmac.partial_carry_r[1][23]``
-     - 737.8
-     - endpoint report, 758dfac, 1,628 ps
+     - ``make synth``, b40d560
 
 Paths between units
 -------------------

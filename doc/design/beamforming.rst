@@ -252,5 +252,4 @@ The top-level tests ``dl_beam_partial``, ``dl_beam_after_reset``, ``dl_beam_unco
 check its copy and commit rules through the ports, and ``dl_commit_race`` and ``ul_commit_race`` check
 a commit completing at every cycle from 3 before to 3 after the boundary.
 
-``make synth`` times both units at the slow corner, and both meet setup. The worst path of each is the
-32-bit add of stage 2, with more than 500 ps to spare. The figures are in "Synthesis and timing".
+``make synth`` times both units (figures in "Synthesis and timing").

@@ -309,7 +309,8 @@ The slot test of every request is made in the request cycle and registered with 
 input of a lane is at most one gate behind a flop. For list requests ``a_list_valid_registered``
 checks the registered test against the same test made on the registered request.
 
-The lane grid of the layout is 842 µm wide, so a net that reaches all eight lanes is long.
+The lane grid of the DL glue run is 842 µm wide ("Layout", "Misses"), so a net that reaches all
+eight lanes is long.
 Each lane therefore has its own registers for the count request (loaded only for its carrier),
 the list request (loaded only for its stream) and ``i_hold``, placed beside the lane, and the long
 nets end at these registers. Lookups share one set of request registers. A list entry leaves the
