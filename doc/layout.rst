@@ -92,10 +92,12 @@ route no signal above M6 and glue runs add M7 to the power grid (see "Units laid
      - the macro placer puts RAM macros against the core edge, and with 2 µm the channel between a
        macro and the pins of that edge overflows in global routing ("Misses"). The parts of a glue
        run keep 2 µm, because their channels carry only the glue.
-   * - ``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y`` of the UL section lane
-     - 3 µm, the macro halo of the lane (2 µm elsewhere, the platform's)
+   * - ``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y`` of the UL section lane and the egress
+     - the macro halo of the unit, 3 µm in the UL lane and 6 µm in the egress (2 µm elsewhere, the
+       platform's)
      - with rows 2 µm from each macro, two macro columns set halo to halo leave a column of rows
-       1.9 µm wide that no VSS stripe reaches ("Misses")
+       1.9 µm wide, and a macro against a core edge a strip of rows 4 µm wide, that no VSS stripe
+       reaches ("Misses", "At the core period")
    * - ``CTS_CLUSTER_DIAMETER``, ``CTS_CLUSTER_SIZE`` of glue runs
      - 20 µm, 10 sinks
      - the few flops of a glue run sit in the channels between its parts. Small clusters give each

@@ -103,11 +103,9 @@ export GFH_PART_CELLS = $(SYNTH_BLACKBOXES)
 endif
 
 # MACRO HALO
-# The macro placer sets RAM macros against the core edge. With a 2 um halo the channel between a
-# macro and the pins on that edge overflowed in global routing (the play-out), so RAM macros keep
-# 6 um. The parts of a glue run keep 2 um, because their channels carry only the glue. The UL
-# capture glue also holds the RAM macros of the capture buffer, and with 2 um a hold buffer of an
-# input port on the core edge above a column of them found no row within reach, so it keeps 6 um.
+# The macro placer sets RAM macros against the core edge, so they keep 6 um for the routes to the
+# pins of that edge and for the hold buffers of its ports. The parts of a glue run keep 2 um, because
+# their channels carry only the glue. The UL capture glue also holds RAM macros and keeps 6 um.
 ifeq ($(GFH_PARTS),)
 export MACRO_PLACE_HALO = 6 6
 else ifeq ($(GFH_UNIT),gfh_ul_capture_glue)
@@ -117,19 +115,16 @@ export MACRO_PLACE_HALO = 2 2
 endif
 
 # CELL ROWS OF THE UL SECTION LANE
-# The platform keeps cell rows 2 um from a macro. The UL lane keeps 3 um macro halos, so two macro
-# columns set halo to halo left a column of rows 1.9 um wide between them, which no VSS stripe
-# reached, and the power grid check failed on the cells placed there. Its rows keep the halo.
+# The rows keep the 3 um macro halo of the lane. With the platform's 2 um, two macro columns set halo
+# to halo leave a column of rows 1.9 um wide between them that no VSS stripe reaches.
 ifeq ($(GFH_UNIT),gfh_sect_lane_ul)
 export MACRO_ROWS_HALO_X = 3
 export MACRO_ROWS_HALO_Y = 3
 endif
 
 # CELL ROWS OF THE EGRESS
-# The macro placer set a RAM macro of the egress 6 um from the right core edge, and the rows between
-# its 2 um row halo and the edge, 4 um wide, kept pieces of M1 rail that no VSS stripe reached, so
-# the final supply check failed (PSM-0069). Its rows keep the 6 um macro halo, which leaves no rows
-# between a macro and a core edge.
+# The rows keep the 6 um macro halo. With the platform's 2 um, a RAM macro set against a core edge
+# leaves a strip of rows 4 um wide whose VSS rail reaches no stripe.
 ifeq ($(GFH_UNIT),gfh_egress)
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 6
@@ -143,23 +138,20 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 200}
 endif
 
 # CLOCK TREE OF GLUE RUNS
-# The few flops of a glue run sit in the channels between the parts. With the default sink clusters
-# one leaf buffer drove flops spread between the parts over a long net and clocked them about 245 ps
-# late, past what hold repair could make up. Small clusters give each group of flops a buffer of its own.
+# The few flops of a glue run sit in the channels between its parts. Small sink clusters give each
+# group of flops a leaf buffer of its own, so that no leaf net spans the channels.
 ifneq ($(GFH_PARTS),)
 export CTS_CLUSTER_DIAMETER = 20
 export CTS_CLUSTER_SIZE = 10
 endif
 
 # CLOCK TREE AND SLEW OF THE INGRESS
-# The clock tree gives RAM macros a tree of their own from the clock root, and it clusters no macro
-# clock pins when there are ten or fewer. The ingress then clocked one register-file macro from a
-# buffer near the root over a long net (193 ps of wire delay, 459 ps of slew), and routing left it
-# 1.2 ps short of hold at the write enables. Without insertion delays the macros join the register
-# tree. Its clusters must then be limited by size and diameter, because under the default limit on
-# cluster capacitance a macro clock pin (25 fF) stays alone and hangs on a tree net of its own. Each
-# macro then takes a leaf buffer of the flops around it. Routing also left six pins past their slew
-# limit by up to 13.1 ps, so the ingress repairs slew with a 20 % margin.
+# The flow gives RAM macros a tree of their own from the clock root and clusters no macro clock pins
+# when there are ten or fewer, which clocks a register-file macro of the ingress over a long net from
+# near the root. Without insertion delays the macros join the register tree, and each takes a leaf
+# buffer of the flops around it. The clusters are limited by size and diameter, because under the
+# default limit on cluster capacitance a macro clock pin (25 fF) stays alone on a tree net of its
+# own. Routing adds slew to long nets, so the ingress repairs slew with a 20 % margin.
 ifeq ($(GFH_UNIT),gfh_ingress)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
 	-sink_clustering_size 10 -sink_clustering_max_diameter 50
@@ -176,7 +168,7 @@ export CORE_UTILIZATION = 20
 endif
 
 # The UL lane has 34 such macros and would need a core of 52,000 um2 at 20 %, whose detailed routing
-# would take more memory than the build machine keeps free (the DL lane took 12 GB at 31,000 um2).
+# would take more memory than the build machine keeps free.
 # Its macros keep 3 um halos in a core at 30 % instead.
 ifeq ($(GFH_UNIT),gfh_sect_lane_ul)
 export CORE_UTILIZATION = 30
@@ -184,8 +176,8 @@ export MACRO_PLACE_HALO = 3 3
 endif
 
 # FLOORPLAN OF THE SECTION TABLES
-# The glue of a section table is small beside its eight lanes. Sized by utilization, its core came
-# out 800 um square, and the macro placer found no balanced partitioning of the lanes in it
+# The glue of a section table is small beside its eight lanes. Sized by utilization, its core is
+# about 800 um square, and the macro placer finds no balanced partitioning of the lanes in it
 # (MPL-0045). The lanes are placed instead by lane_grid.tcl, in two rows of four that face one
 # horizontal and two vertical channels, and the core is sized to that grid from the lane's abstract
 # view, with bands above and below for the ports. The ports stay off the left and right edges,
@@ -234,9 +226,8 @@ export CORE_UTILIZATION :=
 export CORE_AREA = $(GFH_CHAIN_EDGE) $(GFH_CHAIN_EDGE) $(wordlist 1,2,$(GFH_CHAIN_AREA))
 export DIE_AREA = 0 0 $(wordlist 3,4,$(GFH_CHAIN_AREA))
 
-# The operand nets run from the ports to all four chains across channels, and routing left their
-# buffers up to 34 % past the slew limit of the estimate they were sized for, so slew is repaired
-# with a 40 % margin.
+# The operand nets run from the ports to all four chains across channels, and routing adds slew
+# that the estimate their buffers are sized for misses, so slew is repaired with a 40 % margin.
 export SLEW_MARGIN = 40
 endif
 endif
@@ -245,7 +236,7 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT = 100
 
 # Repair overshoots because nothing repairs timing after detailed routing, whose parasitics differ
-# from the global-route estimate. Routing took 15.5 ps of hold slack at the RAM macros of the
-# ingress, whose clock pins sit at the end of long tree nets, so hold keeps 25 ps in hand.
+# from the global-route estimate. Hold keeps 25 ps in hand, because routing takes hold slack at RAM
+# macros whose clock pins end long tree nets.
 export SETUP_SLACK_MARGIN = 10
 export HOLD_SLACK_MARGIN = 25
