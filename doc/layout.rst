@@ -526,6 +526,17 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - routed, stopped in the final report
      - –
      - fails the VSS connectivity check (first attempt at this commit)
+   * - ``gfh_bfp_decomp``
+     - e0e15a2
+     - 13,009
+     - 454.4
+     - 833.7
+     - 54.1
+     - 39.9
+     - none
+     - 34 min
+     - 5.2 GB
+     - pass
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit
@@ -574,6 +585,10 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
   their abstract views. The UL capture glue run was started on the same commit and stopped in
   placement for lack of time, and the DL section table glue run was not started, so neither has a
   row or counts as an attempt.
+- The runs of commit e0e15a2 ran with the flow commands of ``make pnr`` outside it, three at a
+  time on two or three cores each, with at most two in detailed routing and a detailed routing
+  started only when its memory was free. Their RTL is that of commit c9394fa, and the commit adds
+  the row halo of the egress.
 - No other run has been made at this period. The rows below are the runs at the former period.
 
 At the former period

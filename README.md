@@ -131,7 +131,7 @@ commit and figures of each run are in "Layout", section "Results".
 | Unit | Size | Runs | At 1,627.604 ps, both corners | Earlier run at 1,628 ps |
 |---|---|---|---|---|
 | `gfh_time_base` | full | whole | passes | passes |
-| `gfh_bfp_decomp` | full | whole | not run | passes |
+| `gfh_bfp_decomp` | full | whole | passes | passes |
 | `gfh_playout` | full | whole | not run | passes |
 | `gfh_ingress` | full | whole | passes, with the new crossing FIFO | passes |
 | `gfh_tx_sched` | full | whole | not run | passes |
