@@ -148,15 +148,10 @@ commit and figures of each run are in "Layout", section "Results".
 
 ## Release status
 
-Release 1.0 is not declared. At the core period of 1,627.604 ps with the crossing bounds and the
-checks at both corners, the time base, the ingress, the CSR block, the beamformer and combiner (parts
-and glue runs), both section lanes and the BFP compressor part pass. The egress with its new crossing
-FIFO fails the supply check of its layout, the BFP decompressor, play-out and transmit scheduler have
-not been laid out at this period, the jitter buffer and both weight stores have never been laid out
-to the end, the glue runs of both section tables and of the UL capture have not been laid out on
-their new registers, and the top level is not laid out ("Layout", section "Results"). `make sta-top`
-and `make gate` pass at this period, and `make synth` reports a hold miss at two unit input ports
-that `make sta-top` shows met by their drivers ("Known issues").
+Release 1.0 is not declared. Every run of the table above without a pass at 1,627.604 ps holds it
+back, and the top level is not laid out. `make sta-top` and `make gate` pass at this period, and
+`make synth` reports a hold miss at two unit input ports that `make sta-top` shows met by their
+drivers ("Known issues").
 
 ## Known issues
 
