@@ -588,7 +588,9 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
 - The runs of commit e0e15a2 ran with the flow commands of ``make pnr`` outside it, three at a
   time on two or three cores each, with at most two in detailed routing and a detailed routing
   started only when its memory was free. Their RTL is that of commit c9394fa, and the commit adds
-  the row halo of the egress.
+  the row halo of the egress. ``gfh_bfp_comp`` was laid out again on it, for the abstract views of
+  the UL capture glue run, and gave the figures of its row above to the tenth of a picosecond in
+  38 minutes.
 - No other run has been made at this period. The rows below are the runs at the former period.
 
 At the former period
