@@ -537,6 +537,17 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - 34 min
      - 5.2 GB
      - pass
+   * - ``gfh_egress``
+     - e0e15a2
+     - 27,070
+     - 361.1
+     - 808.1
+     - 55.3
+     - 4.3
+     - 680.5, 37.1
+     - 39 min
+     - 10.0 GB
+     - pass
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit
@@ -568,8 +579,13 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
   (y = 91.8 to 92.9 µm) of the core, reach no VSS stripe, and 101 cells sit on them: 65 fillers, 28
   edge cells and 8 other cells. The macro placer put the RAM macros elsewhere than on commit 96463e3,
   where the egress passed. The run wrote no final metrics, so ``syn/pnr_check.tcl`` stopped as well and
-  the run has no timing figures. A second attempt needs the grid or the macro halo changed so that
-  these rows are reached, as the UL section lane needed (``MACRO_ROWS_HALO_X``), and has not been made.
+  the run has no timing figures.
+- On commit e0e15a2 the egress rows keep the 6 µm macro halo. The supply check of the floorplan
+  (``check_power_grid -floorplanning``, run outside ``make pnr``) finds the fourteen segments on the
+  floorplan of commit c9394fa and none on this one, and the egress passes, its second attempt. Its
+  closest crossing maximum delay is the write side's flag into the MAC domain (680.5 ps within its
+  813.802 ps bound) and its closest minimum delay the write side's echo (37.1 ps at BC). Its hold at
+  BC is 4.3 ps, at the core clock.
 - The ingress meets hold at the fast corner after layout (28.1 ps), where ``make synth`` misses it
   by 6.6 ps at the side FIFO's write ports before clock-tree synthesis and repair.
 - The UL section table glue run of commit 1b33bec stopped before synthesis, because the lane run

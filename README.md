@@ -135,7 +135,7 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_playout` | full | whole | not run | passes |
 | `gfh_ingress` | full | whole | passes, with the new crossing FIFO | passes |
 | `gfh_tx_sched` | full | whole | not run | passes |
-| `gfh_egress` | full | whole | fails the VSS connectivity check with the new crossing FIFO (first attempt), passed on commit 96463e3 before it | passes |
+| `gfh_egress` | full | whole | passes | passes |
 | `gfh_csr` | reduced | whole | passes | passes, on RTL that has changed since |
 | `gfh_dl_jb` | reduced | whole | stopped in detailed routing (first attempt) | no layout |
 | `gfh_weight_store` | reduced | whole | stopped in detailed routing for lack of memory (first attempt) | no layout |
@@ -169,10 +169,6 @@ drivers ("Known issues").
   `make sta-top` meets hold at both ("Synthesis and timing", "Results").
 - The functional testbench clocks the core at 1,628 ps, because its time unit is 1 ps. The ratio of
   the two clocks is then 0.02% off, which the line-rate and deadline figures of the tests carry.
-- The egress layout of commit c9394fa fails the supply check of the layout: fourteen VSS rail segments
-  between a RAM macro and the right core edge reach no stripe, with 8 logic cells among the 101 cells
-  on them ("Layout", section "At the core period"). Routing had no violation, and timing after layout
-  was not reported. This is the first attempt on that commit.
 - The gate-level top-level tests run at most 9 of the 15 units as netlists in one build, because the
   whole netlist has not been built. Every Verilator run of the whole netlist reads all of it and
   needs about 9 GB ("Gate-level simulation").
