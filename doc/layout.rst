@@ -548,6 +548,17 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - 39 min
      - 10.0 GB
      - pass
+   * - ``gfh_ul_capture_glue``
+     - e0e15a2
+     - 109,322 after clock-tree synthesis
+     - −448.5 after clock-tree synthesis
+     - –
+     - –
+     - –
+     - –
+     - stopped in the timing repair of global routing
+     - –
+     - misses setup (first attempt at this RTL)
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit
@@ -607,6 +618,8 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
   the row halo of the egress. ``gfh_bfp_comp`` was laid out again on it, for the abstract views of
   the UL capture glue run, and gave the figures of its row above to the tenth of a picosecond in
   38 minutes.
+- The UL capture glue run of commit e0e15a2 misses setup on the capture buffer's paths across its
+  core ("Misses").
 - No other run has been made at this period. The rows below are the runs at the former period.
 
 At the former period
@@ -892,6 +905,16 @@ capture buffer, whose 112 RAM macros spread over a core of 525 µm. The register
 mux of every macro in one cycle, so the fix is a pipeline stage in that mux in the RTL. The run had
 not finished when these figures were taken. The RTL now registers the word beside its bank, and
 the run has not been repeated.
+
+The UL capture glue of commit e0e15a2, on the RTL that registers the read word beside each bank,
+was 448.5 ps short of setup after clock-tree synthesis, at 1,161 endpoints, and was stopped in the
+timing repair of global routing, which had no overflow. Its core is 525 µm square, and three kinds
+of path cross it to the 112 RAM macros of the capture buffer in one cycle. The words of the
+compressor parts reach the write data of the macros (451.5 ps short), the row select of a bank
+reaches its word register through the bank's row mux (430.0 ps short), and the address register
+reaches the address pins (410.2 ps short), in the placement estimate of that design. The capture
+buffer needs register stages on its write word, its address and its row mux between the macros
+and the glue, which add to the write and read latency of the buffer and have not been made.
 
 On commit 5a15c3e the DL section table glue missed setup by 510.8 ps in the repair of global
 routing, at 135 endpoints on the list request (``i_ls_sym``) and hold inputs of the lanes. These

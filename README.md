@@ -144,7 +144,7 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | passes | passes |
 | `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue not run on its new registers | lane passed on RTL that has gained a UL-only output since, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
 | `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane passes, glue not run on its new registers | lane passed on RTL that has changed since, glue misses setup by about 650 ps at `o_list_sect` (first attempt) |
-| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue not run on its new registers | part passes, glue misses setup by 356.9 ps at the capture buffer read (second attempt), on RTL that has changed since |
+| `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue misses setup by 448.5 ps after clock-tree synthesis (first attempt at this RTL) | part passes, glue misses setup by 356.9 ps at the capture buffer read (second attempt), on RTL that has changed since |
 
 ## Release status
 
@@ -161,9 +161,13 @@ drivers ("Known issues").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
   The profile in the test plan ("CI run time") finds the time in the design and its assertions.
-- The glue runs of both section tables and of the UL capture have not been laid out on their
-  current RTL, which registers the lane inputs, the UL list entry and the capture buffer word beside
-  each lane or bank. Their last runs missed setup on those paths ("Layout", "Misses").
+- The glue runs of both section tables have not been laid out on their current RTL, which registers
+  the lane inputs and the UL list entry beside each lane. Their last runs missed setup on those
+  paths ("Layout", "Misses").
+- The UL capture glue misses setup at the core period by 448.5 ps after clock-tree synthesis. Its
+  capture buffer spreads 112 RAM macros over a core 525 µm square, and the compressor words, the
+  address and each bank's row mux cross it in one cycle. The buffer needs register stages on these
+  paths, which change its write and read latency and have not been made ("Layout", "Misses").
 - `make synth` misses hold at the fast corner by 6.6 ps at two unit inputs that write a register
   file directly (`i_tb` of the ingress, `i_bf_y` of the play-out). With their real drivers
   `make sta-top` meets hold at both ("Synthesis and timing", "Results").
