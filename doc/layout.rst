@@ -559,6 +559,17 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - stopped in the timing repair of global routing
      - –
      - misses setup (first attempt at this RTL)
+   * - ``gfh_playout``
+     - e0e15a2
+     - 25,636
+     - 462.3
+     - 813.8
+     - 41.0
+     - 8.5
+     - none
+     - 46 min
+     - 7.9 GB
+     - pass
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit

@@ -132,7 +132,7 @@ commit and figures of each run are in "Layout", section "Results".
 |---|---|---|---|---|
 | `gfh_time_base` | full | whole | passes | passes |
 | `gfh_bfp_decomp` | full | whole | passes | passes |
-| `gfh_playout` | full | whole | not run | passes |
+| `gfh_playout` | full | whole | passes | passes |
 | `gfh_ingress` | full | whole | passes, with the new crossing FIFO | passes |
 | `gfh_tx_sched` | full | whole | not run | passes |
 | `gfh_egress` | full | whole | passes | passes |
