@@ -608,8 +608,9 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
   closest crossing maximum delay is the write side's flag into the MAC domain (680.5 ps within its
   813.802 ps bound) and its closest minimum delay the write side's echo (37.1 ps at BC). Its hold at
   BC is 4.3 ps, at the core clock.
-- The ingress meets hold at the fast corner after layout (28.1 ps), where ``make synth`` misses it
-  by 6.6 ps at the side FIFO's write ports before clock-tree synthesis and repair.
+- The ingress and the play-out meet hold at the fast corner after layout (28.1 ps and 8.5 ps), where
+  ``make synth`` misses it by 6.6 ps at their register-file write ports (the side FIFO of the
+  ingress, ``i_bf_y`` of the play-out) before clock-tree synthesis and repair.
 - The UL section table glue run of commit 1b33bec stopped before synthesis, because the lane run
   had not written its abstract views (the ``generate_abstract`` step of ``make pnr``), so it has no
   row and counts as no attempt.
