@@ -570,6 +570,17 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - 46 min
      - 7.9 GB
      - pass
+   * - ``gfh_tx_sched``
+     - e0e15a2
+     - 37,423
+     - 306.1
+     - 844.1
+     - 25.3
+     - 26.6
+     - none
+     - 53 min
+     - 11.9 GB
+     - pass
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit

@@ -134,7 +134,7 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_bfp_decomp` | full | whole | passes | passes |
 | `gfh_playout` | full | whole | passes | passes |
 | `gfh_ingress` | full | whole | passes, with the new crossing FIFO | passes |
-| `gfh_tx_sched` | full | whole | not run | passes |
+| `gfh_tx_sched` | full | whole | passes | passes |
 | `gfh_egress` | full | whole | passes | passes |
 | `gfh_csr` | reduced | whole | passes | passes, on RTL that has changed since |
 | `gfh_dl_jb` | reduced | whole | stopped in detailed routing (first attempt) | no layout |
