@@ -85,7 +85,8 @@ the Debian packages it needs and runs the test command.
 ## Measured results
 
 The `full_load`, `csr_access_bound`, numerical, coverage and mutant figures below are from the run
-of `.ci/run` on a clean clone of commit c9394fa, in which all six CI targets passed. The commit of
+of `.ci/run` on a clean clone of commit c9394fa, in which all six CI targets passed, and the run on
+commit e9324f6 gave the same figures. The commit of
 each synthesis figure is in "Synthesis and timing".
 
 | Target | Requirement | Measured | Make target |
@@ -156,8 +157,8 @@ drivers ("Known issues").
 ## Known issues
 
 - CI is not shown to meet its 30-minute aim on 8 cores. The latest whole run of `.ci/run`
-  (`make ci`), on commit c9394fa, took 61 minutes on 8 cores shared with layout runs, and on 2 cores
-  the command needs well over an hour (test plan, "CI run time").
+  (`make ci`), on commit e9324f6, took 46.8 minutes on 8 cores shared with layout runs, and on 2
+  cores the command needs well over an hour (test plan, "CI run time").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
   The profile in the test plan ("CI run time") finds the time in the design and its assertions.
