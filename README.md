@@ -86,8 +86,8 @@ the Debian packages it needs and runs the test command.
 
 The `full_load`, `csr_access_bound`, numerical, coverage and mutant figures below are from the run
 of `.ci/run` on a clean clone of commit c9394fa, in which all six CI targets passed, and the run on
-commit e9324f6 gave the same figures. The commit of
-each synthesis figure is in "Synthesis and timing".
+commit e9324f6 gave the same figures. The commit of each synthesis figure is in "Synthesis and
+timing".
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
