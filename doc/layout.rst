@@ -934,8 +934,9 @@ was 448.5 ps short of setup after clock-tree synthesis, at 1,161 endpoints, and 
 timing repair of global routing, which had no overflow. Its core is 525 µm square, and three kinds
 of path cross it to the 112 RAM macros of the capture buffer in one cycle. The words of the
 compressor parts reach the write data of the macros (451.5 ps short), the row select of a bank
-reaches its word register through the bank's row mux (430.0 ps short), and the address register
-reaches the address pins (410.2 ps short), in the placement estimate of that design. The capture
+reaches its word register through the bank's row mux (430.0 ps short), and the address reaches
+the address pins (410.2 ps short). These three figures come from a timing report of the run's
+clock-tree database with placement parasitics, made outside ``make pnr``. The capture
 buffer needs register stages on its write word, its address and its row mux between the macros
 and the glue, which add to the write and read latency of the buffer and have not been made.
 
