@@ -640,7 +640,8 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
   started only when its memory was free. Their RTL is that of commit c9394fa, and the commit adds
   the row halo of the egress. ``gfh_bfp_comp`` was laid out again on it, for the abstract views of
   the UL capture glue run, and gave the figures of its row above to the tenth of a picosecond in
-  38 minutes.
+  38 minutes. ``gfh_sect_lane_dl`` was laid out again on it for the DL section table glue run, with
+  the same slacks and cells in 37 minutes at a peak of 13.3 GB.
 - The UL capture glue run of commit e0e15a2 misses setup on the capture buffer's paths across its
   core ("Misses").
 - No other run has been made at this period. The rows below are the runs at the former period.
