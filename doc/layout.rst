@@ -581,6 +581,17 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
      - 53 min
      - 11.9 GB
      - pass
+   * - ``gfh_sect_table_dl_glue``
+     - e0e15a2
+     - 27,654 after clock-tree synthesis
+     - −470.1 after clock-tree synthesis
+     - –
+     - –
+     - –
+     - –
+     - stopped in the timing repair of global routing
+     - –
+     - misses setup (first attempt at this RTL)
 
 - ``gfh_time_base`` ran on two cores of its own. Commit 2de838e has the core period and not yet the
   crossing bounds, which do not apply to a run with one clock, and its check is that of commit
@@ -644,6 +655,8 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
   the same slacks and cells in 37 minutes at a peak of 13.3 GB.
 - The UL capture glue run of commit e0e15a2 misses setup on the capture buffer's paths across its
   core ("Misses").
+- The DL section table glue run of commit e0e15a2 misses setup at the map lookup inputs of its
+  lanes ("Misses").
 - No other run has been made at this period. The rows below are the runs at the former period.
 
 At the former period
@@ -940,6 +953,16 @@ the address pins (410.2 ps short). These three figures come from a timing report
 clock-tree database with placement parasitics, made outside ``make pnr``. The capture
 buffer needs register stages on its write word, its address and its row mux between the macros
 and the glue, which add to the write and read latency of the buffer and have not been made.
+
+The DL section table glue of commit e0e15a2, on the RTL that registers the list request, count
+request and hold of each lane, was 470.1 ps short of setup after clock-tree synthesis, at 26
+endpoints, and was stopped in the timing repair of global routing. The worst path runs from the
+glue's lookup symbol register (``lk1_sym_r``) to the lookup symbol input of a lane (``i_lk_sym``).
+The glue's clock tree reaches that flop 1,913 ps after the clock source, while the lane's clock pin
+sees the edge at 1,080 ps, and the lane's timing model asks 536 ps of setup at the input, which
+feeds the row address of the lane's map RAM. The lane needs a register on its lookup inputs before
+the map address, or the glue a clock tree balanced against the lanes' clock pins, and neither has
+been made. The core of this run is 605 µm square.
 
 On commit 5a15c3e the DL section table glue missed setup by 510.8 ps in the repair of global
 routing, at 135 endpoints on the list request (``i_ls_sym``) and hold inputs of the lanes. These

@@ -143,7 +143,7 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_weight_store_ul` | reduced | whole | not run | no layout |
 | `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | passes | passes |
 | `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | passes | passes |
-| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue not run on its new registers | lane passed on RTL that has gained a UL-only output since, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
+| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue misses setup by 470.1 ps after clock-tree synthesis (first attempt at this RTL) | lane passed on RTL that has gained a UL-only output since, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
 | `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane passes, glue not run on its new registers | lane passed on RTL that has changed since, glue misses setup by about 650 ps at `o_list_sect` (first attempt) |
 | `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue misses setup by 448.5 ps after clock-tree synthesis (first attempt at this RTL) | part passes, glue misses setup by 356.9 ps at the capture buffer read (second attempt), on RTL that has changed since |
 
@@ -162,9 +162,14 @@ drivers ("Known issues").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
   The profile in the test plan ("CI run time") finds the time in the design and its assertions.
-- The glue runs of both section tables have not been laid out on their current RTL, which registers
-  the lane inputs and the UL list entry beside each lane. Their last runs missed setup on those
-  paths ("Layout", "Misses").
+- The UL section table glue has not been laid out on its current RTL, which registers the lane
+  inputs and the UL list entry beside each lane. Its last run missed setup on those paths ("Layout",
+  "Misses").
+- The DL section table glue misses setup at the core period by 470.1 ps after clock-tree synthesis,
+  at the map lookup input of a lane, which feeds the row address of the lane's map RAM in the cycle
+  after the glue's lookup register. The glue's clock tree also reaches that register about 830 ps
+  later than the lanes' clock pins. A register on the lane's lookup inputs, or a glue clock tree
+  balanced against the lanes, has not been made ("Layout", "Misses").
 - The UL capture glue misses setup at the core period by 448.5 ps after clock-tree synthesis. Its
   capture buffer spreads 112 RAM macros over a core 525 µm square, and the compressor words, the
   address and each bank's row mux cross it in one cycle. The buffer needs register stages on these
@@ -189,7 +194,8 @@ drivers ("Known issues").
   rejection on arrival from one at T, so the T that they read from `o_irq` may not be the
   target's.
 - The map lookup path of the section tables has no register between a lane's map RAM and the lookup
-  result register, so it crosses the lane grid in one cycle. No glue run has timed it.
+  result register, so it crosses the lane grid in one cycle. The DL glue run fails first at the
+  lookup input of a lane (above), and no glue run has timed the result path on its own.
 - No test makes a UL section meet a capture whose configuration it does not fit, because the
   interface specification allows no sequence at the ports that does. The C model's drop of such a
   section (`TX_DROP_GRANT`) is checked by the model self-check alone, and the RTL rule by its
