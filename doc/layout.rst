@@ -960,9 +960,10 @@ endpoints, and was stopped in the timing repair of global routing. The worst pat
 glue's lookup symbol register (``lk1_sym_r``) to the lookup symbol input of a lane (``i_lk_sym``).
 The glue's clock tree reaches that flop 1,913 ps after the clock source, while the lane's clock pin
 sees the edge at 1,080 ps, and the lane's timing model asks 536 ps of setup at the input, which
-feeds the row address of the lane's map RAM. The lane needs a register on its lookup inputs before
-the map address, or the glue a clock tree balanced against the lanes' clock pins, and neither has
-been made. The core of this run is 605 µm square.
+feeds the row address of the lane's map RAM. The glue registers the lookup request once for all
+eight lanes, where the list request has a register per lane. A lookup register beside each lane,
+or a glue clock tree balanced against the lanes' clock pins, has not been made. The core of this
+run is 605 µm square, and the slack of the lookup result path was not read out.
 
 On commit 5a15c3e the DL section table glue missed setup by 510.8 ps in the repair of global
 routing, at 135 endpoints on the list request (``i_ls_sym``) and hold inputs of the lanes. These

@@ -167,9 +167,9 @@ drivers ("Known issues").
   "Misses").
 - The DL section table glue misses setup at the core period by 470.1 ps after clock-tree synthesis,
   at the map lookup input of a lane, which feeds the row address of the lane's map RAM in the cycle
-  after the glue's lookup register. The glue's clock tree also reaches that register about 830 ps
-  later than the lanes' clock pins. A register on the lane's lookup inputs, or a glue clock tree
-  balanced against the lanes, has not been made ("Layout", "Misses").
+  after the glue's lookup register. The glue registers the lookup request once for all eight lanes,
+  where the list request has a register per lane, and its clock tree reaches that register about
+  830 ps later than the lanes' clock pins. Neither has been changed ("Layout", "Misses").
 - The UL capture glue misses setup at the core period by 448.5 ps after clock-tree synthesis. Its
   capture buffer spreads 112 RAM macros over a core 525 µm square, and the compressor words, the
   address and each bank's row mux cross it in one cycle. The buffer needs register stages on these
@@ -194,8 +194,8 @@ drivers ("Known issues").
   rejection on arrival from one at T, so the T that they read from `o_irq` may not be the
   target's.
 - The map lookup path of the section tables has no register between a lane's map RAM and the lookup
-  result register, so it crosses the lane grid in one cycle. The DL glue run fails first at the
-  lookup input of a lane (above), and no glue run has timed the result path on its own.
+  result register, so it crosses the lane grid in one cycle. The worst path of the DL glue run is
+  at the lookup input of a lane (above), and the slack of the result path was not read out.
 - No test makes a UL section meet a capture whose configuration it does not fit, because the
   interface specification allows no sequence at the ports that does. The C model's drop of such a
   section (`TX_DROP_GRANT`) is checked by the model self-check alone, and the RTL rule by its
