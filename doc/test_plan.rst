@@ -1337,7 +1337,7 @@ usually recompiles only the one or two C++ files that change. The unchanged test
 side, because a unit build keeps few cores busy. Row ids given after ``--`` run only those rows and
 their tests.
 
-The outcomes below are from ``make mutants`` in the run of ``.ci/run`` on commit c9394fa: 27 killed,
+The outcomes below are from ``make mutants`` in the run of ``.ci/run`` on commit e9324f6: 27 killed,
 M30 proved equivalent with eqy, and M19 (padding past the end of a frame) and M21 (a compare that
 differs only at an air time no symbol has) waived with their reasons. The tests in the table below
 catch five rows that the earlier tests missed.
@@ -1692,7 +1692,7 @@ means that no top-level test checks the item, and the last column then says what
        ``csr_access_bound``, ``full_load``
      - ``make test``
 
-For this table the run of ``.ci/run`` on a clean clone of commit c9394fa measured ``full_load``
+For this table the run of ``.ci/run`` on a clean clone of commit e9324f6 measured ``full_load``
 (seed 46), ``csr_access_bound`` and the numerical target again, all in ``make test``. ``full_load``
 passed with the figures above (0 drops, 0 underruns, worst UL completion 2.54 us, burst peak 6,160
 bytes). ``csr_access_bound`` passed with a longest access of 30 cycles, and the numerical target
@@ -1770,9 +1770,8 @@ file that their fault leaves unchanged.
      - 19.7 min
      - 37.2 min
 
-The e9324f6 run is the latest of the whole command, and all six targets passed in it, with the
-figures of the c9394fa run. The first five
-ran on a busy machine, so their wall times say little about an idle one. The 2393c0b run is the
+The e9324f6 run is the latest of the whole command, and all six targets passed in it. The first
+five ran on a busy machine, so their wall times say little about an idle one. The 2393c0b run is the
 latest on 8 idle cores, before the changes below. The CPU times are those of ``.ci/run`` and
 everything it started. The command has not been timed on 2 cores.
 
