@@ -584,12 +584,12 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
    * - ``gfh_sect_table_dl_glue``
      - e0e15a2
      - 27,654 after clock-tree synthesis
-     - −470.1 after clock-tree synthesis
+     - −421.2 after global routing
      - –
      - –
      - –
      - –
-     - stopped in the timing repair of global routing
+     - stopped in detailed routing
      - –
      - misses setup (first attempt at this RTL)
 
@@ -956,7 +956,8 @@ and the glue, which add to the write and read latency of the buffer and have not
 
 The DL section table glue of commit e0e15a2, on the RTL that registers the list request, count
 request and hold of each lane, was 470.1 ps short of setup after clock-tree synthesis, at 26
-endpoints, and was stopped in the timing repair of global routing. The worst path runs from the
+endpoints, and 421.2 ps short at 35 endpoints after the timing repair of global routing, which had
+no overflow. It was stopped in detailed routing for lack of time. The worst path runs from the
 glue's lookup symbol register (``lk1_sym_r``) to the lookup symbol input of a lane (``i_lk_sym``).
 The glue's clock tree reaches that flop 1,913 ps after the clock source, while the lane's clock pin
 sees the edge at 1,080 ps, and the lane's timing model asks 536 ps of setup at the input, which

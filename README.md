@@ -142,7 +142,7 @@ commit and figures of each run are in "Layout", section "Results".
 | `gfh_weight_store_ul` | reduced | whole | not run | no layout |
 | `gfh_dl_beamformer` | full | 4 × `gfh_bf_chain`, glue | passes | passes |
 | `gfh_ul_combiner` | full | 4 × `gfh_comb_chain`, glue | passes | passes |
-| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue misses setup by 470.1 ps after clock-tree synthesis (first attempt at this RTL) | lane passed on RTL that has gained a UL-only output since, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
+| `gfh_sect_table_dl` | full | 8 × `gfh_sect_lane_dl`, glue | lane passes, glue misses setup by 421.2 ps after global routing (first attempt at this RTL) | lane passed on RTL that has gained a UL-only output since, glue misses setup by 510.8 ps at the lane list inputs (first attempt) |
 | `gfh_sect_table` (UL) | full | 8 × `gfh_sect_lane_ul`, glue | lane passes, glue not run on its new registers | lane passed on RTL that has changed since, glue misses setup by about 650 ps at `o_list_sect` (first attempt) |
 | `gfh_ul_capture` | full | 4 × `gfh_bfp_comp`, glue | part passes, glue misses setup by 448.5 ps after clock-tree synthesis (first attempt at this RTL) | part passes, glue misses setup by 356.9 ps at the capture buffer read (second attempt), on RTL that has changed since |
 
@@ -164,8 +164,8 @@ drivers ("Known issues").
 - The UL section table glue has not been laid out on its current RTL, which registers the lane
   inputs and the UL list entry beside each lane. Its last run missed setup on those paths ("Layout",
   "Misses").
-- The DL section table glue misses setup at the core period by 470.1 ps after clock-tree synthesis,
-  at the map lookup input of a lane, which feeds the row address of the lane's map RAM in the cycle
+- The DL section table glue misses setup at the core period by 421.2 ps after global routing, at
+  the map lookup input of a lane, which feeds the row address of the lane's map RAM in the cycle
   after the glue's lookup register. The glue registers the lookup request once for all eight lanes,
   where the list request has a register per lane, and its clock tree reaches that register about
   830 ps later than the lanes' clock pins. Neither has been changed ("Layout", "Misses").
