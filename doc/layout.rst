@@ -657,6 +657,9 @@ minimum delay slack of the paths between the clocks (none in a run with one cloc
   core ("Misses").
 - The DL section table glue run of commit e0e15a2 misses setup at the map lookup inputs of its
   lanes ("Misses").
+- ``gfh_sect_lane_ul`` was started on commit e0e15a2 for the abstract views of the UL section table
+  glue run and stopped before detailed routing for lack of time, so it has no row and counts as no
+  attempt, and the UL table glue run was not started.
 - No other run has been made at this period. The rows below are the runs at the former period.
 
 At the former period
