@@ -1723,6 +1723,11 @@ file that their fault leaves unchanged.
      - Cores
      - Wall time
      - CPU time
+   * - ``.ci/run`` (``make ci``) on a clean clone of commit bf596f4, empty ``HOME``, 137 passing
+       runs in ``make test``
+     - 8 (``JOBS=8``), beside one layout run for its first 26 minutes
+     - 31.6 min
+     - 183.3 min
    * - ``.ci/run`` (``make ci``) on a clean clone of commit e9324f6, empty ``HOME``, 137 passing
        runs in ``make test``
      - 8 (``JOBS=8``), beside two to three layout runs
@@ -1770,8 +1775,9 @@ file that their fault leaves unchanged.
      - 19.7 min
      - 37.2 min
 
-The e9324f6 run is the latest of the whole command, and all six targets passed in it. The first
-five ran on a busy machine, so their wall times say little about an idle one. The 2393c0b run is the
+The bf596f4 run is the latest of the whole command, and all six targets passed in it with the
+figures of the e9324f6 run. The runs before it ran on a busier machine, so their wall times say
+little about an idle one. The 2393c0b run is the
 latest on 8 idle cores, before the changes below. The CPU times are those of ``.ci/run`` and
 everything it started. The command has not been timed on 2 cores.
 

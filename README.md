@@ -156,8 +156,8 @@ drivers ("Known issues").
 ## Known issues
 
 - CI is not shown to meet its 30-minute aim on 8 cores. The latest whole run of `.ci/run`
-  (`make ci`), on commit e9324f6, took 46.8 minutes on 8 cores shared with layout runs, and on 2
-  cores the command needs well over an hour (test plan, "CI run time").
+  (`make ci`), on commit bf596f4, took 31.6 minutes on 8 cores that a layout run shared for its
+  first 26 minutes, and on 2 cores the command needs well over an hour (test plan, "CI run time").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
   The profile in the test plan ("CI run time") finds the time in the design and its assertions.
