@@ -114,20 +114,14 @@ else
 export MACRO_PLACE_HALO = 2 2
 endif
 
-# CELL ROWS OF THE UL SECTION LANE
-# The rows keep the 3 um macro halo of the lane. With the platform's 2 um, two macro columns set halo
-# to halo leave a column of rows 1.9 um wide between them that no VSS stripe reaches.
-ifeq ($(GFH_UNIT),gfh_sect_lane_ul)
-export MACRO_ROWS_HALO_X = 3
-export MACRO_ROWS_HALO_Y = 3
-endif
-
-# CELL ROWS OF THE EGRESS
-# The rows keep the 6 um macro halo. With the platform's 2 um, a RAM macro set against a core edge
-# leaves a strip of rows 4 um wide whose VSS rail reaches no stripe.
-ifeq ($(GFH_UNIT),gfh_egress)
-export MACRO_ROWS_HALO_X = 6
-export MACRO_ROWS_HALO_Y = 6
+# CELL ROWS
+# The rows of these units keep the macro halo of the unit. With the platform's 2 um, two macro
+# columns of the UL lane set halo to halo leave a column of rows 1.9 um wide between them, and a RAM
+# macro of the egress set against a core edge a strip of rows 4 um wide, that no VSS stripe reaches.
+GFH_ROW_HALO_UNITS = gfh_sect_lane_ul gfh_egress
+ifneq ($(filter $(GFH_UNIT),$(GFH_ROW_HALO_UNITS)),)
+export MACRO_ROWS_HALO_X = $(word 1,$(MACRO_PLACE_HALO))
+export MACRO_ROWS_HALO_Y = $(word 2,$(MACRO_PLACE_HALO))
 endif
 
 # PLACEMENT OF GLUE RUNS
