@@ -185,6 +185,13 @@ Tests
        other Ethertype, disabled layer, MAC error, a frame over 9,022 bytes and a sequence gap of 3
        are counted where the interface specification says, and good data still plays.
      - receive checks
+   * - ``dl_exp_overflow``
+     - U-plane frames whose PRBs carry exponents above 16 − w, in the first PRB, in several PRBs
+       and in the last PRB only, back to back on each layer, with bits 7:4 of some exponent bytes
+       set. Each such frame counts once in the layer's ``MALFORMED``, a frame whose highest
+       exponent is exactly 16 − w counts nothing, and the saturated samples play exact with the
+       model.
+     - BFP exponent range, once per frame
    * - ``dl_full_size``
      - 273 PRBs, 4 layers, 9-bit BFP, 2 symbols, frames of 53 and of 273 PRBs.
      - full allocation
@@ -1316,14 +1323,19 @@ empty after a reset of either domain. Frames dropped at release never reach this
 Mutants
 -------
 
-``make mutants`` checks that the tests catch 30 deliberate one-line faults in the RTL. They are listed
-in ``dv/mutants/mutants.tsv`` with file, line, old and new text, class, the test that must catch each,
-and the outcome. ``dv/mutants/draw.py`` drew the lines once with ``shuf`` from a fixed random stream:
+``make mutants`` checks that the tests catch 31 deliberate one-line faults in the RTL, 30 drawn and
+one added. They are listed in ``dv/mutants/mutants.tsv`` with file, line, old and new text, class,
+the test that must catch each, and the outcome. ``dv/mutants/draw.py`` drew the lines once with ``shuf`` from a fixed random stream:
 one control and one data line from every folder of ``rtl/`` (``top`` has no data line), and the rest of
 each half from all folders. It picks each fault from a fixed list of operators. Comments,
 declarations, checks, reset loads, port tie-offs, code that simulation does not build and lines that
 repeat in their file are not drawn. A later draw only fills the share of a row that has left, with a
 new id.
+
+M31 was not drawn. It is a fault in the exponent-overflow flag of the BFP decompressor that survived
+every test of CI, because no test sent an exponent above 16 − w. It stays in the table with
+``dl_exp_overflow``, the test written for it. ``draw.py`` counts it in the control half, so a later
+draw would fill one control row fewer.
 
 ``dv/mutants/run.sh`` runs every listed test on the unchanged RTL first. It then copies the RTL once
 per row, applies the fault at its line, or at its only match if lines have moved, and runs the row's
@@ -1363,6 +1375,9 @@ catch five rows that the earlier tests missed.
    * - ``ul_step_discard``
      - A 1,000 Mb/s shaper holds two of the three packets of a 120-PRB section when a 20 us backward
        step comes. ``STEP_DISCARD`` counts exactly the packets that never leave.
+   * - ``dl_exp_overflow``
+     - Frames with exponents above 16 − w in their first PRB and in several PRBs each count once
+       in their layer's ``MALFORMED`` (M31).
 
 The table below gives every row's outcome in that run, so the target passed. The ``a_slack`` check
 of ``gfh_tx_sched`` skips the cycle of a time step, so ``ul_step_discard`` passes on the unchanged
@@ -1527,6 +1542,11 @@ RTL and kills M14. The run times of the mutants are in "CI run time".
      - data
      - ``comp``
      - equivalent
+   * - M31
+     - ``ingress/gfh_bfp_decomp.sv``
+     - control
+     - ``dl_exp_overflow``
+     - killed
 
 Not checked here
 ----------------
@@ -1567,8 +1587,8 @@ means that no top-level test checks the item, and the last column then says what
      - ``dl_early_late_dup``, ``dl_missing``, ``dl_random_order``, ``cov_stream_counters``,
        ``cov_dl_write_stall``, ``dl_accepted_cut``
      - ``make test``, unit ``jb``, ``make formal`` (``jb_bitmap``)
-   * - BFP decompressor, 4 REs per clock
-     - ``dl_widths``, ``dl_full_size``, ``dl_two_carriers``, ``full_load``
+   * - BFP decompressor, 4 REs per clock, exponent above 16 − w counted once per frame
+     - ``dl_widths``, ``dl_full_size``, ``dl_two_carriers``, ``full_load``, ``dl_exp_overflow``
      - ``make test``
    * - DL beamformer: 16 complex MACs, 1,024 beams per carrier, shadow-banked weights
      - ``dl_basic``, ``dl_two_carriers``, ``dl_beam_partial``, ``dl_beam_after_reset``,

@@ -7,6 +7,7 @@ module gfh_tb_tests_dl;
 
   localparam int LEAD = 92160;  // 150 us from lock to the first symbol's air time
   localparam int MARGIN = 1229;  // 2 us inside a window edge
+  localparam int PLANE_DL_U = 1;  // sequence space of the environment
 
   int beam_of_layer[NLAYER] = first_layers('{17, 100, 511, 1023});
   int carrier = 0;  // carrier of the common steps
@@ -306,6 +307,50 @@ module gfh_tb_tests_dl;
     tb_top.u_env.expect_counter(C_MAC_ERROR, tb_top.u_env.expected_mac_errors, "MAC errors");
     tb_top.u_env.expect_counter(C_ING_DROP, 1, "frame over 9,022 bytes");
     tb_top.u_env.expect_counter(C_DL_STREAM + 8 + CD_SEQ_GAP_U, 3, "sequence gap");
+  endtask
+
+  // EXPONENTS ABOVE 16 - W
+  // A PRB whose exponent is above 16 - w makes its frame malformed for counting, once per frame, and
+  // its samples are still played, saturated. At w = 9 the largest exponent is 7. Each pair of
+  // frames is sent back to back on its layer.
+  //   layer 0, PRBs 0-3: every PRB above, exponents 8, 15, 12 and 9, bits 7:4 of PRB 2 set
+  //   layer 0, PRBs 4-7: PRB 4 at most 7, PRBs 5 and 7 above
+  //   layer 1, PRBs 0-3: only PRB 3 above, at 15
+  //   layer 1, PRBs 4-7: PRB 5 at exponent 7 exactly, PRB 6 at 7 with bits 7:4 set, none above
+  task automatic dl_exp_overflow();
+    int first;
+    int exps[2][8] = '{
+        '{8, 15, 'hF0 | 12, 9, -1, 8, -1, 10},
+        '{-1, -1, -1, 15, -1, 7, 'hA0 | 7, -1}
+    };
+    /*verilator no_inline_task*/
+    watchdog_cycles = 400_000;
+    first = 1400 * 14 + 3;
+    setup(8, 2, 9, first);
+    wait_open(first);
+    send_sections(first, 1, 2, 8);
+    for (int l = 0; l < 2; l++) begin
+      for (int f = 0; f < 2; f++) begin
+        bytes_t payload;
+        bit [127:0] hdr;
+        int seq;
+        for (int p = 4 * f; p < 4 * f + 4; p++) begin
+          int unsigned re[M_PRB_RE];
+          bytes_t prb;
+          for (int k = 0; k < M_PRB_RE; k++) re[k] = qam_re();
+          prb = encode_prb(9, re);
+          if (exps[l][p] >= 0) prb[0] = 8'(exps[l][p]);
+          payload = {payload, prb};
+        end
+        seq = tb_top.u_env.take_seq(PLANE_DL_U, carrier * NLAYER + l);
+        hdr = make_hdr(MSG_DL_U, carrier, l, seq, slot_of_sym(first), first % 14, 1, 0, 4 * f, 4, 9,
+                       0);
+        tb_top.u_env.send_raw(encode_frame(hdr, payload));
+      end
+    end
+    finish(first);
+    tb_top.u_env.expect_counter(C_DL_STREAM + CD_MALFORMED, 2, "layer 0 malformed");
+    tb_top.u_env.expect_counter(C_DL_STREAM + 8 + CD_MALFORMED, 1, "layer 1 malformed");
   endtask
 
   // 273 PRBS, 4 LAYERS, 9-BIT BFP

@@ -318,6 +318,7 @@ module tb_top;
       "dl_missing": u_tests_dl.dl_missing();
       "dl_early_late_dup": u_tests_dl.dl_early_late_dup();
       "dl_malformed_gap": u_tests_dl.dl_malformed_gap();
+      "dl_exp_overflow": u_tests_dl.dl_exp_overflow();
       "dl_full_size": u_tests_dl.dl_full_size();
       "dl_frame_wrap": u_tests_dl.dl_frame_wrap();
       "dl_two_carriers": u_tests_dl.dl_two_carriers();

@@ -66,7 +66,7 @@ Test command: `make ci`
 | `make test` | unit testbenches, the top-level tests of `dv/tb/tests.list`, the top-level tests of `dv/tb/tests_reduced.list` on a build at the reduced layout sizes, the register header check at both sizes, the C model self-check and the numerical target |
 | `make coverage` | line, branch and cover-point coverage of every unit and top-level test except the 40-slot run, in an instrumented build of its own, exclusions in `dv/coverage_waivers.txt` |
 | `make formal` | SymbiYosys proofs of `formal/` at small sizes: jitter buffer bitmap, shaper bound, egress sequence IDs |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
+| `make mutants` | the 31 deliberate test bugs of `dv/mutants/mutants.tsv` (30 drawn, one added), each on a copy of the RTL |
 | `make numerics` | the numerical-accuracy target alone |
 | `make full-load` | the 40-slot run of both carriers and directions alone, which `make test` also runs |
 | `make synth` | ASAP7 synthesis and timing of the 15 unit instances with the OpenROAD flow, outside CI |
