@@ -186,11 +186,11 @@ Tests
        are counted where the interface specification says, and good data still plays.
      - receive checks
    * - ``dl_exp_overflow``
-     - U-plane frames whose PRBs carry exponents above 16 − w, in the first PRB, in several PRBs
-       and in the last PRB only, back to back on each layer, with bits 7:4 of some exponent bytes
-       set. Each such frame counts once in the layer's ``MALFORMED``, a frame whose highest
-       exponent is exactly 16 − w counts nothing, and the saturated samples play exact with the
-       model.
+     - At widths 9, 8 and 15, U-plane frames whose PRBs carry exponents above 16 − w in every PRB,
+       in the first, a middle or the last PRB only, and in a single-PRB frame, back to back on each
+       layer, with mantissas of −1, 0 and 1 at exponent 15. Each such frame counts once in its
+       layer's ``MALFORMED``. Frames at exactly 16 − w, or with bits 7:4 of the exponent byte set
+       and bits 3:0 in range, count nothing, and every sample plays exact with the model.
      - BFP exponent range, once per frame
    * - ``dl_full_size``
      - 273 PRBs, 4 layers, 9-bit BFP, 2 symbols, frames of 53 and of 273 PRBs.

@@ -310,47 +310,89 @@ module gfh_tb_tests_dl;
   endtask
 
   // EXPONENTS ABOVE 16 - W
+  // One U-plane frame of the first carrier whose PRBs take the given exponent bytes, -1 keeping the
+  // compressor's own. Low samples give mantissas of -1, 0 and 1.
+  task automatic exp_frame(int layer, int sym_idx, int width, int start_prb, int exps[$],
+                           bit low = 0);
+    bytes_t payload;
+    bit [127:0] hdr;
+    int seq;
+    int slot;
+    /*verilator no_inline_task*/
+    foreach (exps[p]) begin
+      int unsigned re[M_PRB_RE];
+      bytes_t prb;
+      for (int k = 0; k < M_PRB_RE; k++) begin
+        re[k] = low ? {16'($urandom_range(2, 0) - 1), 16'($urandom_range(2, 0) - 1)} : qam_re();
+      end
+      prb = encode_prb(width, re);
+      if (exps[p] >= 0) prb[0] = 8'(exps[p]);
+      payload = {payload, prb};
+    end
+    seq = tb_top.u_env.take_seq(PLANE_DL_U, carrier * NLAYER + layer);
+    slot = slot_of_sym(sym_idx);
+    hdr = make_hdr(MSG_DL_U, carrier, layer, seq, slot, sym_idx % 14, 1, 0, start_prb, exps.size(),
+                   width, 0);
+    tb_top.u_env.send_raw(encode_frame(hdr, payload));
+  endtask
+
   // A PRB whose exponent is above 16 - w makes its frame malformed for counting, once per frame, and
-  // its samples are still played, saturated. At w = 9 the largest exponent is 7. Each pair of
-  // frames is sent back to back on its layer.
-  //   layer 0, PRBs 0-3: every PRB above, exponents 8, 15, 12 and 9, bits 7:4 of PRB 2 set
-  //   layer 0, PRBs 4-7: PRB 4 at most 7, PRBs 5 and 7 above
-  //   layer 1, PRBs 0-3: only PRB 3 above, at 15
-  //   layer 1, PRBs 4-7: PRB 5 at exponent 7 exactly, PRB 6 at 7 with bits 7:4 set, none above
+  // its samples are still played, saturated. Bits 7:4 of the exponent byte are ignored. Each layer's
+  // frames go back to back. A core reset gives each width its own run.
   task automatic dl_exp_overflow();
     int first;
-    int exps[2][8] = '{
-        '{8, 15, 'hF0 | 12, 9, -1, 8, -1, 10},
-        '{-1, -1, -1, 15, -1, 7, 'hA0 | 7, -1}
-    };
+    int limit;
+    int widths[3] = '{9, 8, 15};
     /*verilator no_inline_task*/
-    watchdog_cycles = 400_000;
-    first = 1400 * 14 + 3;
-    setup(8, 2, 9, first);
-    wait_open(first);
-    send_sections(first, 1, 2, 8);
-    for (int l = 0; l < 2; l++) begin
-      for (int f = 0; f < 2; f++) begin
-        bytes_t payload;
-        bit [127:0] hdr;
-        int seq;
-        for (int p = 4 * f; p < 4 * f + 4; p++) begin
-          int unsigned re[M_PRB_RE];
-          bytes_t prb;
-          for (int k = 0; k < M_PRB_RE; k++) re[k] = qam_re();
-          prb = encode_prb(9, re);
-          if (exps[l][p] >= 0) prb[0] = 8'(exps[l][p]);
-          payload = {payload, prb};
-        end
-        seq = tb_top.u_env.take_seq(PLANE_DL_U, carrier * NLAYER + l);
-        hdr = make_hdr(MSG_DL_U, carrier, l, seq, slot_of_sym(first), first % 14, 1, 0, 4 * f, 4, 9,
-                       0);
-        tb_top.u_env.send_raw(encode_frame(hdr, payload));
+    watchdog_cycles = 1_000_000;
+    foreach (widths[i]) begin
+      int w;
+      w = widths[i];
+      limit = 16 - w;
+      if (i > 0) tb_top.core_reset(16);
+      first = (1400 + w) * 14 + 1;
+      setup(8, 4, w, first, 0, 80000);
+      wait_open(first);
+      if (w == 9) begin
+        send_sections(first, 1, 4, 8);
+
+        // Every PRB above, then the first in range and two above
+        exp_frame(0, first, w, 0, '{8, 15, 'hF0 | 12, 9});
+        exp_frame(0, first, w, 4, '{-1, 8, -1, 10});
+
+        // The last PRB above, then exponents at the limit, one with bits 7:4 set
+        exp_frame(1, first, w, 0, '{-1, -1, -1, 15});
+        exp_frame(1, first, w, 4, '{-1, 7, 'hA0 | 7, -1});
+
+        // The first PRB above, then a middle one
+        exp_frame(2, first, w, 0, '{8, -1, -1, -1});
+        exp_frame(2, first, w, 4, '{-1, 12, -1, -1});
+
+        // A single PRB above, bit 4 set in range, mantissas -1, 0 and 1 at exponent 15
+        exp_frame(3, first, w, 0, '{9});
+        exp_frame(3, first, w, 1, '{'h17, 'hF5, -1});
+        exp_frame(3, first, w, 4, '{15, 15, 15, 15}, 1);
+        finish(first);
+        tb_top.u_env.expect_counter(C_DL_STREAM + CD_MALFORMED, 2, "layer 0 malformed");
+        tb_top.u_env.expect_counter(C_DL_STREAM + 8 + CD_MALFORMED, 1, "layer 1 malformed");
+        tb_top.u_env.expect_counter(C_DL_STREAM + 16 + CD_MALFORMED, 2, "layer 2 malformed");
+        tb_top.u_env.expect_counter(C_DL_STREAM + 24 + CD_MALFORMED, 2, "layer 3 malformed");
+      end else begin
+        send_sections(first, 1, 2, 8);
+
+        // At the limit, then one PRB past it
+        exp_frame(0, first, w, 0, '{limit, limit, limit, limit});
+        exp_frame(0, first, w, 4, '{-1, limit + 1, -1, -1});
+
+        // At the limit with bits 7:4 set
+        exp_frame(1, first, w, 0, '{-1, -1, -1, -1});
+        exp_frame(1, first, w, 4, '{'hF0 | limit, -1, -1, -1});
+        finish(first);
+        tb_top.u_env.expect_counter(C_DL_STREAM + CD_MALFORMED, 1, "layer 0 malformed");
+        tb_top.u_env.expect_counter(C_DL_STREAM + 8 + CD_MALFORMED, 0, "layer 1 malformed");
       end
+      tb_info($sformatf("width %0d checked", w));
     end
-    finish(first);
-    tb_top.u_env.expect_counter(C_DL_STREAM + CD_MALFORMED, 2, "layer 0 malformed");
-    tb_top.u_env.expect_counter(C_DL_STREAM + 8 + CD_MALFORMED, 1, "layer 1 malformed");
   endtask
 
   // 273 PRBS, 4 LAYERS, 9-BIT BFP
