@@ -1156,7 +1156,7 @@ These tests were added for points that the other tests did not reach.
        padded to 60 bytes. All three symbols are exact and nothing is dropped or missing.
 
 The figures below come from ``make coverage`` in the run of ``.ci/run`` on a clean clone of commit
-c9394fa, over 129 runs (the tests of ``tests.list`` that are not listed as known issues, and the 6
+932933f, over 130 runs (the tests of ``tests.list`` that are not listed as known issues, and the 6
 unit testbenches). The ``?:`` arms are not held to the target. The two branches of the play-out that no test
 reaches are the saturation arms of the counters behind the rebase-length and section-write
 assertions, which are not synthesized and have no exclusion.
@@ -1349,10 +1349,10 @@ usually recompiles only the one or two C++ files that change. The unchanged test
 side, because a unit build keeps few cores busy. Row ids given after ``--`` run only those rows and
 their tests.
 
-The outcomes below are from ``make mutants`` in the run of ``.ci/run`` on commit e9324f6: 27 killed,
+The outcomes below are from ``make mutants`` in the run of ``.ci/run`` on commit 932933f: 28 killed,
 M30 proved equivalent with eqy, and M19 (padding past the end of a frame) and M21 (a compare that
 differs only at an air time no symbol has) waived with their reasons. The tests in the table below
-catch five rows that the earlier tests missed.
+catch six rows that the earlier tests missed.
 
 .. list-table::
    :header-rows: 1
@@ -1712,7 +1712,7 @@ means that no top-level test checks the item, and the last column then says what
        ``csr_access_bound``, ``full_load``
      - ``make test``
 
-For this table the run of ``.ci/run`` on a clean clone of commit e9324f6 measured ``full_load``
+For this table the run of ``.ci/run`` on a clean clone of commit 932933f measured ``full_load``
 (seed 46), ``csr_access_bound`` and the numerical target again, all in ``make test``. ``full_load``
 passed with the figures above (0 drops, 0 underruns, worst UL completion 2.54 us, burst peak 6,160
 bytes). ``csr_access_bound`` passed with a longest access of 30 cycles, and the numerical target
@@ -1743,6 +1743,11 @@ file that their fault leaves unchanged.
      - Cores
      - Wall time
      - CPU time
+   * - ``.ci/run`` (``make ci``) on a clean clone of commit 932933f, empty ``HOME``, 138 passing
+       runs in ``make test``
+     - 8 (``JOBS=8``), nothing else running
+     - 33.4 min
+     - 233.1 min
    * - ``.ci/run`` (``make ci``) on a clean clone of commit bf596f4, empty ``HOME``, 137 passing
        runs in ``make test``
      - 8 (``JOBS=8``), beside one layout run for its first 26 minutes
@@ -1795,11 +1800,11 @@ file that their fault leaves unchanged.
      - 19.7 min
      - 37.2 min
 
-The bf596f4 run is the latest of the whole command, and all six targets passed in it with the
-figures of the e9324f6 run. The runs before it ran on a busier machine, so their wall times say
-little about an idle one. The 2393c0b run is the
-latest on 8 idle cores, before the changes below. The CPU times are those of ``.ci/run`` and
-everything it started. The command has not been timed on 2 cores.
+The 932933f run is the latest of the whole command, on 8 cores that nothing else used, and all six
+targets passed in it. The runs between it and the 2393c0b run shared the machine with other work,
+so their wall times say little about an idle one. The 2393c0b run is the last one on 8 idle cores
+before the changes below. The CPU times are those of ``.ci/run`` and everything it started. The
+command has not been timed on 2 cores.
 
 Nearly all of the 2393c0b run's processor time went to simulation and to C++ compiles:
 

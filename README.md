@@ -85,7 +85,7 @@ the Debian packages it needs and runs the test command.
 ## Measured results
 
 The `full_load`, `csr_access_bound`, numerical, coverage and mutant figures below are from the run
-of `.ci/run` on a clean clone of commit e9324f6, in which all six CI targets passed. The commit of
+of `.ci/run` on a clean clone of commit 932933f, in which all six CI targets passed. The commit of
 each synthesis figure is in "Synthesis and timing".
 
 | Target | Requirement | Measured | Make target |
@@ -104,8 +104,8 @@ each synthesis figure is in "Synthesis and timing".
 | Shaper bound, rate and bucket fixed | proof at small sizes | proved by k-induction (k = 8) | `make formal` |
 | Shaper grant rule with the bucket and rate written at run time | proof at small sizes | proved by k-induction (k = 8) | `make formal` |
 | Egress sequence IDs through cuts and resets | proof at small sizes | proved by k-induction (k = 12) | `make formal` |
-| Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,770 of 3,777) and 99.5% of branches (1,457 of 1,465) after 33 listed exclusions, on commit e9324f6, every cover point hit but 1 excluded with its reason | `make coverage` |
-| Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons, on commit e9324f6 | `make mutants` |
+| Line and branch coverage over `rtl/` | 90% of lines and branches, every cover point of the test plan | 99.8% of lines (3,770 of 3,777) and 99.5% of branches (1,457 of 1,465) after 33 listed exclusions, on commit 932933f, every cover point hit but 1 excluded with its reason | `make coverage` |
+| Mutants | 30 faults, each caught or proved equivalent, at most 2 waived | 31 rows, the 30 drawn and one added: 28 killed, 1 proved equivalent with eqy, 2 waived with their reasons, on commit 932933f | `make mutants` |
 | Setup and hold at both corners (WC, BC) at the 1,627.604 ps core period with the crossing bounds, 15 unit instances (1,021,870 cells, 13 runs on commit b40d560 and the ingress and egress on commit c9394fa) before placement | no negative slack | fails. Every unit meets setup at both corners, the closest the CSR block with 334.5 ps at WC. Hold fails at BC by 6.6 ps in the ingress (62 endpoints) and the play-out (274 endpoints), at input ports that write a register file directly. Every crossing group meets its bounds, the reset flags and echoes of both FIFOs included, the worst by 652.7 ps of maximum delay (WC) and 36.7 ps of minimum delay (BC), with no open endpoint | `make synth` |
 | Paths between units at the 1,627.604 ps core period, setup and hold at both corners, with the crossing groups, on the unit netlists of `make synth` (13 of commit b40d560, ingress and egress of commit c9394fa) | no negative setup or hold slack at either corner, every crossing bounded | passes. All 76 pairs of units and ports meet setup and hold at both corners with no failing endpoint, the closest 548.9 ps of setup (CSR into the transmit scheduler, WC) and 9.8 ps of hold (beamformer into the play-out FIFO, BC). All 16 crossing groups meet their bounds with no open endpoint. Whole design: 422.3 ps of setup and 9.4 ps of hold at the worst corner | `make sta-top` |
 | Top-level tests on the netlists of `make synth` (13 units of commit b40d560, ingress and egress of commit c9394fa) in six builds (the nine default units; jitter buffer; both weight stores; CSR; transmit scheduler with UL capture; both section tables), the other units as RTL of commit 7c9d6f2 | one top-level test passes | `dl_basic` and `ul_basic` pass in every build, and every unit netlist ran in one of them | `make gate` (`gate-test`, with `GATE_UNITS` but for the default build) |
@@ -156,8 +156,8 @@ drivers ("Known issues").
 ## Known issues
 
 - CI is not shown to meet its 30-minute aim on 8 cores. The latest whole run of `.ci/run`
-  (`make ci`), on commit bf596f4, took 31.6 minutes on 8 cores that a layout run shared for its
-  first 26 minutes, and on 2 cores the command needs well over an hour (test plan, "CI run time").
+  (`make ci`), on commit 932933f, took 33.4 minutes on 8 cores that nothing else used, and on 2
+  cores the command needs well over an hour (test plan, "CI run time").
 - The full-size simulation rate is short of the 40,000 cycles per second that the 40-slot run was
   budgeted at, so `make test` takes 12 to 20 minutes of one core more than its other tests need.
   The profile in the test plan ("CI run time") finds the time in the design and its assertions.
