@@ -1325,15 +1325,16 @@ Mutants
 
 ``make mutants`` checks that the tests catch 31 deliberate one-line faults in the RTL, 30 drawn and
 one added. They are listed in ``dv/mutants/mutants.tsv`` with file, line, old and new text, class,
-the test that must catch each, and the outcome. ``dv/mutants/draw.py`` drew the lines once with ``shuf`` from a fixed random stream:
-one control and one data line from every folder of ``rtl/`` (``top`` has no data line), and the rest of
-each half from all folders. It picks each fault from a fixed list of operators. Comments,
+the test that must catch each, and the outcome. ``dv/mutants/draw.py`` drew the lines once with
+``shuf`` from a fixed random stream: one control and one data line from every folder of ``rtl/``
+(``top`` has no data line), and the rest of each half from all folders. It picks each fault from a fixed list of operators. Comments,
 declarations, checks, reset loads, port tie-offs, code that simulation does not build and lines that
 repeat in their file are not drawn. A later draw only fills the share of a row that has left, with a
 new id.
 
-M31 was not drawn. It is a fault in the exponent-overflow flag of the BFP decompressor that survived
-every test of CI, because no test sent an exponent above 16 − w. It stays in the table with
+M31 was not drawn. It is a fault in the frame-first flag of the BFP decompressor's exponent-overflow
+count that passed every test of ``make test`` on commit aa6699a, which had no test of exponents
+above 16 − w. It stays in the table with
 ``dl_exp_overflow``, the test written for it. ``draw.py`` counts it in the control half, so a later
 draw would fill one control row fewer.
 
