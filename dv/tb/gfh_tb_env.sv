@@ -301,32 +301,26 @@ module gfh_tb_env;
                              int width = -1, bit full_range = 0);
     bytes_t payload;
     int unsigned re[M_PRB_RE];
-    bit [127:0] hdr;
-    rx_frame frame;
-    int slot;
     /*verilator no_inline_task*/
-    slot = slot_of_sym(sym_idx);
-    if (width < 0) width = car_at(c, slot).width;
+    if (width < 0) width = car_at(c, slot_of_sym(sym_idx)).width;
     for (int p = 0; p < num_prb; p++) begin
       for (int k = 0; k < M_PRB_RE; k++) re[k] = full_range ? random_re() : qam_re();
       payload = {payload, encode_prb(width, re)};
     end
-    hdr = make_hdr(
-        MSG_DL_U,
-        c,
-        layer,
-        take_seq(
-            PLANE_DL_U, c * NLAYER + layer
-        ),
-        slot,
-        sym_idx % 14,
-        1,
-        0,
-        start_prb,
-        num_prb,
-        width,
-        0
-    );
+    send_uplane_payload(c, layer, sym_idx, start_prb, num_prb, width, payload, gap);
+  endtask
+
+  // DL U-plane message of a given payload, with the next sequence ID of its stream
+  task automatic send_uplane_payload(int c, int layer, int sym_idx, int start_prb, int num_prb,
+                                     int width, bytes_t payload, int gap = 0);
+    bit [127:0] hdr;
+    rx_frame frame;
+    int seq;
+    int slot;
+    /*verilator no_inline_task*/
+    seq = take_seq(PLANE_DL_U, c * NLAYER + layer);
+    slot = slot_of_sym(sym_idx);
+    hdr = make_hdr(MSG_DL_U, c, layer, seq, slot, sym_idx % 14, 1, 0, start_prb, num_prb, width, 0);
     frame = new(encode_frame(hdr, payload), gap);
     tb_top.u_mac.send(frame);
   endtask

@@ -7,7 +7,6 @@ module gfh_tb_tests_dl;
 
   localparam int LEAD = 92160;  // 150 us from lock to the first symbol's air time
   localparam int MARGIN = 1229;  // 2 us inside a window edge
-  localparam int PLANE_DL_U = 1;  // sequence space of the environment
 
   int beam_of_layer[NLAYER] = first_layers('{17, 100, 511, 1023});
   int carrier = 0;  // carrier of the common steps
@@ -315,9 +314,6 @@ module gfh_tb_tests_dl;
   task automatic exp_frame(int layer, int sym_idx, int width, int start_prb, int exps[$],
                            bit low = 0);
     bytes_t payload;
-    bit [127:0] hdr;
-    int seq;
-    int slot;
     /*verilator no_inline_task*/
     foreach (exps[p]) begin
       int unsigned re[M_PRB_RE];
@@ -329,11 +325,8 @@ module gfh_tb_tests_dl;
       if (exps[p] >= 0) prb[0] = 8'(exps[p]);
       payload = {payload, prb};
     end
-    seq = tb_top.u_env.take_seq(PLANE_DL_U, carrier * NLAYER + layer);
-    slot = slot_of_sym(sym_idx);
-    hdr = make_hdr(MSG_DL_U, carrier, layer, seq, slot, sym_idx % 14, 1, 0, start_prb, exps.size(),
-                   width, 0);
-    tb_top.u_env.send_raw(encode_frame(hdr, payload));
+    tb_top.u_env.send_uplane_payload(carrier, layer, sym_idx, start_prb, exps.size(), width,
+                                     payload);
   endtask
 
   // A PRB whose exponent is above 16 - w makes its frame malformed for counting, once per frame, and
