@@ -1327,16 +1327,15 @@ Mutants
 one added. They are listed in ``dv/mutants/mutants.tsv`` with file, line, old and new text, class,
 the test that must catch each, and the outcome. ``dv/mutants/draw.py`` drew the lines once with
 ``shuf`` from a fixed random stream: one control and one data line from every folder of ``rtl/``
-(``top`` has no data line), and the rest of each half from all folders. It picks each fault from a fixed list of operators. Comments,
-declarations, checks, reset loads, port tie-offs, code that simulation does not build and lines that
-repeat in their file are not drawn. A later draw only fills the share of a row that has left, with a
-new id.
+(``top`` has no data line), and the rest of each half from all folders. It picks each fault from a
+fixed list of operators. Comments, declarations, checks, reset loads, port tie-offs, code that
+simulation does not build and lines that repeat in their file are not drawn. A later draw only fills
+the share of a row that has left, with a new id.
 
 M31 was not drawn. It is a fault in the frame-first flag of the BFP decompressor's exponent-overflow
 count that passed every test of ``make test`` on commit aa6699a, which had no test of exponents
-above 16 − w. It stays in the table with
-``dl_exp_overflow``, the test written for it. ``draw.py`` counts it in the control half, so a later
-draw would fill one control row fewer.
+above 16 − w. It stays in the table with ``dl_exp_overflow``, the test written for it. ``draw.py``
+counts it in the control half, so a later draw would fill one control row fewer.
 
 ``dv/mutants/run.sh`` runs every listed test on the unchanged RTL first. It then copies the RTL once
 per row, applies the fault at its line, or at its only match if lines have moved, and runs the row's
